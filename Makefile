@@ -1,0 +1,59 @@
+# Khondalite-GW build targets
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD := build
+
+# Designs to lint, each a top of rtl/kgw.f
+LINT_TOPS ?= kgw_top
+DESIGN_FILES ?= rtl/kgw.f
+MACRO_FILES := rtl/kgw_macros_sim.f
+MACRO_MODELS = $(shell cat $(MACRO_FILES))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
+SLANG_FLAGS := -Werror
+
+ELAB_TOP ?= kgw_top
+ELAB_FILES ?= $(DESIGN_FILES)
+
+include tools/tools.mk
+
+.PHONY: all lint test elab model clean
+
+all: lint test elab
+
+# Lint every top with both readers, and fail at the end if any failed
+lint:
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	if [ -z "$(strip $(LINT_TOPS))" ]; then echo "lint: no top given in LINT_TOPS"; status=1; fi; \
+	for top in $(LINT_TOPS); do \
+	  echo "lint: Verilator -Wall on $$top"; \
+	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(MACRO_FILES) -f $(DESIGN_FILES) --top-module $$top \
+	    2>&1 | tee $(BUILD)/lint/verilator_$$top.log || status=1; \
+	  echo "lint: slang on $$top"; \
+	  $(SLANG) $(SLANG_FLAGS) -f $(MACRO_FILES) -f $(DESIGN_FILES) --top $$top \
+	    2>&1 | tee $(BUILD)/lint/slang_$$top.log || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "lint: FAILED"; else echo "lint: passed"; fi; \
+	exit $$status
+
+test:
+	python3 dv/run_tests.py $(TEST_ARGS)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(ELAB_TOP) from $(ELAB_FILES)"
+	@$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab/$(ELAB_TOP).log; \
+	status=$$?; \
+	if [ $$status -ne 0 ]; then echo "elab: FAILED"; else echo "elab: passed"; fi; \
+	exit $$status
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Build every testbench with Verilator and run its tests in parallel."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "sim"
+
+
+class Test:
+    def __init__(self, build, name, seed, known):
+        self.build = build
+        self.name = name
+        self.seed = seed
+        self.known = known
+        self.passed = False
+        self.seconds = 0.0
+        self.reason = ""
+
+    @property
+    def label(self):
+        return f"{self.build}/{self.name} seed {self.seed}"
+
+
+def find_builds():
+    """Each folder with files.f and tests.txt is one simulator build."""
+    folders = sorted(p for p in (ROOT / "dv" / "unit").glob("*") if p.is_dir()) + [ROOT / "dv" / "top"]
+    builds = {}
+    for folder in folders:
+        if (folder / "files.f").is_file() and (folder / "tests.txt").is_file():
+            name = "top" if folder.name == "top" and folder.parent.name == "dv" else folder.name
+            builds[name] = folder
+    return builds
+
+
+def read_tests(build, folder):
+    """Lines are NAME [SEED] [known: reason]; # starts a comment."""
+    tests = []
+    for number, line in enumerate((folder / "tests.txt").read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        known = None
+        if "known:" in line:
+            line, known = line.split("known:", 1)
+            known = known.strip() or "no reason given"
+        words = line.split()
+        if len(words) not in (1, 2) or (len(words) == 2 and not words[1].isdigit()):
+            raise SystemExit(f"{folder / 'tests.txt'}:{number}: cannot read '{line}'")
+        seed = int(words[1]) if len(words) == 2 else 1
+        tests.append(Test(build, words[0], seed, known))
+    return tests
+
+
+def run_limited(command, log_path, timeout):
+    """Run a command in its own process group, log its output, kill it at the time limit."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout), False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None, True
+
+
+def build(name, folder, timeout):
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    command = [
+        "verilator", "--binary", "--assert", "--timing", "-j", "0", "-Wno-fatal",
+        "--top-module", "tb", "-f", str((folder / "files.f").relative_to(ROOT)),
+        "+define+KGW_SIM", "--x-assign", "unique", "--x-initial", "unique",
+        "--Mdir", str(out.relative_to(ROOT)), "-o", "Vtb",
+    ]
+    start = time.time()
+    code, timed_out = run_limited(command, out / "build.log", timeout)
+    if timed_out:
+        return False, f"build timed out after {timeout} s", time.time() - start
+    if code != 0:
+        return False, f"build failed, see {(out / 'build.log').relative_to(ROOT)}", time.time() - start
+    return True, "", time.time() - start
+
+
+def run(test, timeout):
+    out = BUILD / test.build
+    log_path = out / f"{test.name}_{test.seed}.log"
+    command = [
+        str(out / "Vtb"), f"+test={test.name}", f"+seed={test.seed}",
+        "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
+    ]
+    start = time.time()
+    code, timed_out = run_limited(command, log_path, timeout)
+    test.seconds = time.time() - start
+    lines = log_path.read_text(errors="replace").splitlines()
+    if timed_out:
+        test.reason = f"timed out after {timeout} s"
+    elif code != 0:
+        test.reason = f"exit status {code}"
+    elif any("ERROR" in line or "%Error" in line for line in lines):
+        test.reason = "error reported"
+    elif not any(line.strip() == "TEST PASSED" for line in lines):
+        test.reason = "no TEST PASSED line"
+    else:
+        test.passed = True
+    if not test.passed:
+        test.reason += f", see {log_path.relative_to(ROOT)}"
+    return test
+
+
+def report(test):
+    if test.passed:
+        status = "PASS"
+    elif test.known:
+        status = "KNOWN-FAIL"
+    else:
+        status = "FAIL"
+    detail = f"  ({test.reason})" if test.reason else ""
+    print(f"{status:10} {test.label:40} {test.seconds:7.1f} s{detail}", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", help="run only tests whose build/name contains this text")
+    parser.add_argument("--list", action="store_true", help="list the tests and stop")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per build and test, seconds")
+    args = parser.parse_args()
+
+    builds = find_builds()
+    tests = {name: read_tests(name, folder) for name, folder in builds.items()}
+    if args.only:
+        tests = {name: [t for t in group if args.only in f"{name}/{t.name}"] for name, group in tests.items()}
+    tests = {name: group for name, group in tests.items() if group}
+    everything = [t for group in tests.values() for t in group]
+
+    if args.list:
+        for test in everything:
+            print(test.label + (f"  known: {test.known}" if test.known else ""))
+        return 0
+    if not everything:
+        print("no tests selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    jobs = os.cpu_count() or 1
+    print(f"building {len(tests)} testbench(es), {len(everything)} test(s), {jobs} jobs", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        pending = {pool.submit(build, name, builds[name], args.timeout): name for name in tests}
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name = pending.pop(future)
+                result = future.result()
+                if isinstance(result, Test):
+                    report(result)
+                    continue
+                ok, reason, seconds = result
+                print(f"{'BUILT' if ok else 'BUILD-FAIL':10} {name:40} {seconds:7.1f} s"
+                      + ("" if ok else f"  ({reason})"), flush=True)
+                for test in tests[name]:
+                    if ok:
+                        pending[pool.submit(run, test, args.timeout)] = name
+                    else:
+                        # A broken build fails every test in it, known issue or not
+                        test.reason = reason
+                        test.known = None
+                        report(test)
+
+    known = [t for t in everything if t.known]
+    for test in known:
+        state = "passes now" if test.passed else "fails"
+        print(f"known issue: {test.label} {state}: {test.known}")
+    passed = sum(1 for t in everything if t.passed)
+    failed = sum(1 for t in everything if not t.passed and not t.known)
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
