@@ -1,0 +1,12 @@
+# Tool commands for the build
+
+# Synthesis, simulator, router and equivalence checker
+SYNTH_CMD ?= gatesyn
+SIM_CMD ?= poppy sim
+ROUTER_CMD ?= laypnr
+EQUIV_CMD ?= eqcheck
+
+# Elaboration check: chip rules, no latches, loops, undriven or multiply driven nets.
+# The macro simulation models are read as trusted files so that the wrappers' macros resolve.
+ELAB_CMD = $(SYNTH_CMD) lint --top $(ELAB_TOP) --rules chip --no-latches \
+	$(addprefix --ours ,$(MACRO_MODELS)) -f $(ELAB_FILES)
