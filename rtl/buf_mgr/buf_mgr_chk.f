@@ -1,0 +1,1 @@
+rtl/buf_mgr/kgw_buf_mgr_chk.sv
