@@ -21,7 +21,7 @@ ELAB_FILES ?= $(DESIGN_FILES)
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab mutants model clean
 
 all: lint test elab
 
@@ -51,6 +51,10 @@ elab:
 	status=$$?; \
 	if [ $$status -ne 0 ]; then echo "elab: FAILED"; else echo "elab: passed"; fi; \
 	exit $$status
+
+# Run the drawn RTL faults of the units listed in dv/mutants/units.txt
+mutants:
+	python3 dv/mutants/run.py $(MUTANT_ARGS)
 
 model:
 	$(MAKE) -C model

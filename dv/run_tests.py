@@ -130,6 +130,7 @@ def report(test):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", help="run only tests whose build/name contains this text")
+    parser.add_argument("--test", action="append", help="run exactly this build/name (repeatable)")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per build and test, seconds")
     args = parser.parse_args()
@@ -138,6 +139,8 @@ def main():
     tests = {name: read_tests(name, folder) for name, folder in builds.items()}
     if args.only:
         tests = {name: [t for t in group if args.only in f"{name}/{t.name}"] for name, group in tests.items()}
+    if args.test:
+        tests = {name: [t for t in group if f"{name}/{t.name}" in args.test] for name, group in tests.items()}
     tests = {name: group for name, group in tests.items() if group}
     everything = [t for group in tests.values() for t in group]
 

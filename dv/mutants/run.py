@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+# Mutant runs
+
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+ENABLED = ROOT / "dv" / "mutants" / "units.txt"
+WORK = ROOT / "build" / "mutants"
+
+
+def enabled_units():
+    # Units whose own tests pass take part in CI
+    lines = ENABLED.read_text().splitlines() if ENABLED.exists() else []
+    return {line.split("#", 1)[0].strip() for line in lines} - {""}
+
+
+def run_one(row, timeout):
+    copy = WORK / f"m{row['id']}"
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("mutants"))
+
+    # Apply the fault to the copy only
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+
+    # Run the catching test on the copy
+    build, test = row["test"].split()[0], row["test"]
+    command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--test", build, "--timeout", str(timeout)]
+    result = subprocess.run(command, capture_output=True, text=True, stdin=subprocess.DEVNULL)
+    output = result.stdout
+    if "BUILD-FAIL" in output:
+        return row, "no build", output
+    if "timed out" in output:
+        return row, "survived (time-out is no kill)", output
+    if "\n0 passed, 1 failed" in "\n" + output:
+        return row, "killed", output
+    if "1 passed, 0 failed" in output:
+        return row, "survived", output
+    return row, "unreadable result", output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    units = enabled_units()
+    selected = [row for row in rows if args.all or row["unit"] in units]
+    waived = [row for row in selected if row["status"].startswith("waived")]
+    selected = [row for row in selected if not row["status"].startswith("waived")]
+    print(f"mutants: {len(selected)} to run, {len(waived)} waived, units {sorted(units)}", flush=True)
+
+    killed = survived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, output in pool.map(lambda r: run_one(r, args.timeout), selected):
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']:16} {outcome}", flush=True)
+            if outcome == "killed":
+                killed += 1
+            else:
+                survived += 1
+                (WORK / f"m{row['id']}.log").write_text(output)
+    for row in waived:
+        print(f"mutant {row['id']:>3} waived: {row['status']}")
+    print(f"mutants: {killed} killed, {survived} not killed")
+    return 0 if survived == 0 and len(waived) <= 2 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
