@@ -15,6 +15,9 @@ module kgw_ram_sp #(
 
   localparam int AW = $clog2(DEPTH);
   localparam int FLOP_MAX_BITS = 4096;
+
+  // Routing and pin access cost of each extra macro, 0.1 um2 units
+  localparam int MACRO_OVERHEAD = 500;
   localparam int NUM_KINDS = 9;
 
   // Macro catalogue
@@ -46,26 +49,41 @@ module kgw_ram_sp #(
     endcase
   endfunction
 
-  // Pick the tile with the fewest macro bits, then the fewest macros
+  // Placed area with a 2 um halo, in 0.1 um2 units, from the macros' LEF sizes
+  function automatic int kind_area(input int kind);
+    case (kind)
+      0: return 1446;
+      1: return 1711;
+      2: return 1863;
+      3: return 18923;
+      4: return 5304;
+      5: return 5686;
+      6: return 5948;
+      7: return 32780;
+      default: return 41507;
+    endcase
+  endfunction
+
+  // Pick the tile of least placed area, then the fewest macros
   function automatic int best_kind();
     int best;
-    int best_bits;
+    int best_cost;
     int best_count;
     best = 0;
-    best_bits = 0;
+    best_cost = 0;
     best_count = 0;
     for (int kind = 0; kind < NUM_KINDS; kind++) begin
       int rows;
       int cols;
       int count;
-      int bits;
+      int cost;
       rows  = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
       cols  = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
       count = rows * cols;
-      bits  = count * kind_depth(kind) * kind_width(kind);
-      if (kind == 0 || bits < best_bits || (bits == best_bits && count < best_count)) begin
+      cost  = count * (kind_area(kind) + MACRO_OVERHEAD);
+      if (kind == 0 || cost < best_cost || (cost == best_cost && count < best_count)) begin
         best = kind;
-        best_bits = bits;
+        best_cost = cost;
         best_count = count;
       end
     end

@@ -645,13 +645,13 @@ module tb;
 
   task automatic test_ram_sp();
 
-    // Expected tiles, fewest macro bits then fewest macros
+    // Expected tiles, least placed area then fewest macros
     check_tiles("ram_sp 2048x39", u_sp_2048x39.u_dut.g_macros.KIND,
                 u_sp_2048x39.u_dut.g_macros.ROWS, u_sp_2048x39.u_dut.g_macros.COLS, 8, 1, 1);
     check_tiles("ram_sp 256x256", u_sp_256x256.u_dut.g_macros.KIND,
                 u_sp_256x256.u_dut.g_macros.ROWS, u_sp_256x256.u_dut.g_macros.COLS, 7, 1, 1);
     check_tiles("ram_sp 512x40", u_sp_512x40.u_dut.g_macros.KIND, u_sp_512x40.u_dut.g_macros.ROWS,
-                u_sp_512x40.u_dut.g_macros.COLS, 0, 8, 2);
+                u_sp_512x40.u_dut.g_macros.COLS, 4, 4, 1);
     check_tiles("ram_sp 32x256", u_sp_32x256.u_dut.g_macros.KIND, u_sp_32x256.u_dut.g_macros.ROWS,
                 u_sp_32x256.u_dut.g_macros.COLS, 3, 1, 1);
     check_tiles("ram_sp 65x64", u_sp_65x64.u_dut.g_macros.KIND, u_sp_65x64.u_dut.g_macros.ROWS,
@@ -679,7 +679,7 @@ module tb;
     check_tiles("ram_1r1w 64x100", u_rf_64x100.u_dut.g_macros.KIND, u_rf_64x100.u_dut.g_macros.ROWS,
                 u_rf_64x100.u_dut.g_macros.COLS, 1, 1, 2);
     check_tiles("ram_1r1w 320x50", u_rf_320x50.u_dut.g_macros.KIND, u_rf_320x50.u_dut.g_macros.ROWS,
-                u_rf_320x50.u_dut.g_macros.COLS, 1, 5, 1);
+                u_rf_320x50.u_dut.g_macros.COLS, 2, 3, 1);
 
     ram_cycles = 6000;
     ram_start  = 1'b1;
