@@ -21,7 +21,7 @@ ELAB_FILES ?= $(DESIGN_FILES)
 
 include tools/tools.mk
 
-.PHONY: all lint test elab mutants model clean
+.PHONY: all lint test elab mutants formal model clean
 
 all: lint test elab
 
@@ -55,6 +55,10 @@ elab:
 # Run the drawn RTL faults of the units listed in dv/mutants/units.txt
 mutants:
 	python3 dv/mutants/run.py $(MUTANT_ARGS)
+
+# Run the SymbiYosys proofs
+formal:
+	$(MAKE) -C formal
 
 model:
 	$(MAKE) -C model

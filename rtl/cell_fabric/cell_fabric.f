@@ -1,0 +1,1 @@
+rtl/cell_fabric/kgw_cell_fabric.sv
