@@ -1,0 +1,388 @@
+Register unit
+=============
+
+The register unit (``kgw_regs``) is the block's APB4 slave. It serves the
+global registers of window 0 itself and forwards every access to windows 1 to
+13 to the owning unit over that unit's ``kgw_csr_if``. It also runs the table
+access of the whole block: a table read or a direct write goes straight to the
+unit that owns the table, while writes to lookup tables are staged, up to 16,
+and applied together by a commit during which every unit's lookups are paused.
+Finally it collects interrupt sources into one ``irq`` line.
+
+The unit serves one APB access at a time and completes it with ``PREADY`` only
+when the work behind it is done, so the result of a forwarded access or a
+table command is known before the access ends.
+
+Ports
+-----
+
+.. list-table:: Unit ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk``, ``rst_n``, ``operational``
+     - in
+     - Core clock, synchronous reset, block out of its init sweep
+   * - ``apb_*``
+     - APB4 slave
+     - 16-bit byte address, 32-bit data, ``pstrb``, ``pprot``
+   * - ``windows[0:13]``
+     - ``kgw_csr_if.master``
+     - ``windows[w]`` reaches the unit of register window *w*; ``windows[0]``
+       is tied off
+   * - ``table_units[0:8]``
+     - ``kgw_table_if.master``
+     - Table access bus and commit pause, one port per table owner
+   * - ``irq_sources[15:0]``
+     - in
+     - Interrupt sources, one per bit, counted on a rising edge
+   * - ``irq``
+     - out
+     - Interrupt, active high, level
+
+Parameters ``NUM_WINDOWS`` (14), ``NUM_TABLE_UNITS`` (9) and ``NUM_IRQ`` (16,
+at most 16) size the port arrays.
+
+APB access
+----------
+
+``paddr[15:12]`` selects the window and ``paddr[11:2]`` the register. Bits 1:0
+of the address and ``pprot`` are ignored. A write must have all four
+``pstrb`` bits set. ``pstrb`` is not looked at on a read.
+
+``PREADY`` is low in reset and for as long as ``operational`` is low. An access
+that starts while the block is not operational waits, and an access phase that
+starts in the first clock in which ``operational`` is high completes normally.
+
+.. list-table:: When an access completes
+   :header-rows: 1
+
+   * - Access
+     - ``PREADY`` high in
+   * - Global register, refused access, unmapped window
+     - The second clock of the access phase
+   * - Window 1 to 13
+     - The clock after the unit's ``resp_valid``
+   * - ``TABLE_COMMAND`` refused for its code or table
+     - The third clock of the access phase
+   * - ``TABLE_COMMAND`` stage
+     - The fourth clock of the access phase, or, after a running commit, the
+       second clock after the first clock with ``COMMIT_STATUS.BUSY`` low
+   * - ``TABLE_COMMAND`` read or direct write
+     - The second clock after the owning unit's ``resp_valid``
+
+``PSLVERR`` is high with ``PREADY`` for each of these, and the access then
+changes nothing:
+
+- a write whose ``pstrb`` is not 0xF, in any window
+- an address in window 14 or 15
+- an unmapped offset in window 0, or a write to a read-only global register
+- an access that the unit of window 1 to 13 answers with ``resp_error``
+  (an unmapped offset, a read-only register or a value the unit refuses)
+- a refused table command (see below), a commit while a commit runs, and a
+  stage clear while a commit runs
+
+``PRDATA`` is 0 on a refused read of window 0. For windows 1 to 13 it is the
+unit's ``resp_rdata``.
+
+Forwarding
+~~~~~~~~~~
+
+A forwarded access raises ``req_valid`` on ``windows[w]`` in the clock after
+its access phase starts and holds ``req_write``, ``req_addr`` (``paddr[11:2]``)
+and ``req_wdata`` until ``req_ready``. It then waits for ``resp_valid``,
+which must come at least one clock after the request was taken. The register
+unit has no time-out, so a unit that never answers holds the APB.
+
+Global registers
+----------------
+
+The window is at 0x0000. Reserved bits read as 0 and writes to them are
+ignored.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B475700
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 ``INIT_DONE`` (the block is operational), bit 1 ``COMMIT_BUSY``
+   * - 0x00C
+     - ``CONTROL``
+     - WO
+     - 0
+     - Bit 0 ``STAGE_CLEAR``: a 1 discards every staged write (refused while
+       a commit runs); reads 0
+   * - 0x010
+     - ``SCRATCH``
+     - RW
+     - 0
+     - Free for software
+   * - 0x020
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - Bits 15:0 sources, bit 16 ``COMMIT_DONE``, bit 17 ``COMMIT_ERROR``,
+       bit 18 ``STAGE_OVERFLOW``; a 1 written clears the bit
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Bits 18:0, one enable per status bit
+   * - 0x040
+     - ``TABLE_SELECT``
+     - RW
+     - 0
+     - Bits 5:0 table id
+   * - 0x044
+     - ``TABLE_INDEX``
+     - RW
+     - 0
+     - Bits 11:0 entry index
+   * - 0x048 to 0x054
+     - ``TABLE_DATA0`` to ``TABLE_DATA3``
+     - RW
+     - 0
+     - The 128-bit entry, ``TABLE_DATA0`` holding bits 31:0
+   * - 0x058
+     - ``TABLE_COMMAND``
+     - WO
+     - 0
+     - Bits 1:0: 1 read, 2 stage a write, 3 direct write; reads 0
+   * - 0x05C
+     - ``TABLE_STATUS``
+     - RO
+     - 0
+     - Bit 0 ``BUSY`` (a commit runs, table commands wait), bit 1 ``ERROR``
+       (the last table command was refused), bits 12:8 ``STAGED`` (0 to 16)
+   * - 0x060
+     - ``COMMIT``
+     - WO
+     - 0
+     - Bit 0: a 1 starts a commit; reads 0
+   * - 0x064
+     - ``COMMIT_STATUS``
+     - RO
+     - 0
+     - Bit 0 ``BUSY``, bit 1 ``DONE``, bit 2 ``ERROR`` (some writes of the
+       last commit were refused), bits 12:8 ``REFUSED`` (their number)
+   * - 0x068
+     - ``COMMIT_PAUSE``
+     - RO
+     - 0
+     - Clocks for which ``pause_request`` was high in the last commit
+
+Interrupts
+----------
+
+A status bit is set by its event and stays set until you write a 1 to it.
+``irq`` is high in every clock in which ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+and the block was operational in the previous clock.
+
+.. list-table:: Status events
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+     - Set from
+   * - 15:0
+     - ``irq_sources[b]`` high in clock *t* and low in clock *t*-1, with the
+       block operational in clock *t*
+     - Clock *t*\ +1
+   * - 16 ``COMMIT_DONE``
+     - The end of every commit
+     - The first clock in which ``pause_request`` is low again
+   * - 17 ``COMMIT_ERROR``
+     - The end of a commit with refused writes
+     - As bit 16
+   * - 18 ``STAGE_OVERFLOW``
+     - A staged write refused because 16 are staged
+     - The ``PREADY`` clock of that ``TABLE_COMMAND`` write
+
+A write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` takes effect in its ``PREADY``
+clock. When a bit is set and cleared in the same clock, it stays set. A source
+that rises while the block is not operational does not set its bit.
+
+Tables
+------
+
+Each table has one owner, reached through one port of ``table_units``. An
+unknown table id (20 to 63) is refused.
+
+.. list-table:: Table owners
+   :header-rows: 1
+
+   * - Port
+     - Owner
+     - Table ids
+   * - 0
+     - CAN ingress
+     - 0 ``TABLE_CAN_EXACT``, 1 ``TABLE_CAN_MASKED``, 2 ``TABLE_CAN_POLICER``,
+       3 ``TABLE_CAN_DEFAULT``
+   * - 1
+     - Buffer manager
+     - 4 ``TABLE_ACCOUNT``
+   * - 2
+     - Packer
+     - 5 ``TABLE_PACKER_STREAM``, 6 ``TABLE_CALENDAR_A``, 7 ``TABLE_CALENDAR_B``
+   * - 3
+     - FRER
+     - 8 ``TABLE_FRER_STREAM``
+   * - 4
+     - Ethernet ingress A
+     - 9 ``TABLE_STREAM_ID_A``, 11 ``TABLE_STREAM_FILTER_A``, 13 ``TABLE_METER_A``
+   * - 5
+     - Ethernet ingress B
+     - 10 ``TABLE_STREAM_ID_B``, 12 ``TABLE_STREAM_FILTER_B``, 14 ``TABLE_METER_B``
+   * - 6
+     - Unpacker
+     - 15 ``TABLE_RX_MAP``
+   * - 7
+     - Egress scheduler A
+     - 16 ``TABLE_GATE_LIST_A``, 18 ``TABLE_TC_CONFIG_A``
+   * - 8
+     - Egress scheduler B
+     - 17 ``TABLE_GATE_LIST_B``, 19 ``TABLE_TC_CONFIG_B``
+
+Calendars (6, 7) and gate lists (16, 17) are written directly into their admin
+bank. Every other table is a lookup table and is written only through the
+staging buffer and a commit.
+
+Table commands
+~~~~~~~~~~~~~~
+
+Set ``TABLE_SELECT`` and ``TABLE_INDEX``, load ``TABLE_DATA0`` to
+``TABLE_DATA3`` for a write, and write the command code to ``TABLE_COMMAND``.
+Every command waits while a commit runs and starts when it ends.
+
+.. list-table:: Table commands
+   :header-rows: 1
+
+   * - Code
+     - Command
+     - Effect
+     - Refused (``PSLVERR``, ``TABLE_STATUS.ERROR``)
+   * - 1
+     - Read
+     - The owner reads the entry, and ``TABLE_DATA0`` to ``TABLE_DATA3`` take
+       it when the access completes
+     - Unknown table, or the owner answers ``resp_error`` (index out of
+       range); the data registers keep their value
+   * - 2
+     - Stage a write
+     - The table, index and data are appended to the staging buffer; no unit
+       sees them yet
+     - Unknown table, a calendar or gate list, or 16 writes already staged
+       (this also sets ``STAGE_OVERFLOW``)
+   * - 3
+     - Direct write
+     - The owner writes the entry at once
+     - Unknown table, a lookup table, or the owner answers ``resp_error``
+   * - 0
+     - none
+     - none
+     - Always
+
+A staged write is not checked against the table's size when it is staged. The
+owner checks it in the commit and refuses it there.
+
+Commit
+~~~~~~
+
+A write of 1 to ``COMMIT`` starts a commit when none runs. ``COMMIT_STATUS``
+then reads ``BUSY`` with ``DONE``, ``ERROR`` and ``REFUSED`` cleared. The
+commit:
+
+1. raises ``pause_request`` on every port of ``table_units`` in the clock
+   after the ``COMMIT`` write's access phase starts (the ``PREADY`` clock);
+2. waits until every port shows ``paused``;
+3. issues the staged writes one at a time in the order they were staged, each
+   to its table's owner, and counts every ``resp_error`` as a refused write;
+4. drops ``pause_request`` after the answer to the last write, empties the
+   staging buffer, sets ``DONE`` (and ``ERROR`` if any write was refused),
+   loads ``REFUSED`` and ``COMMIT_PAUSE``, and sets the interrupt bits;
+5. stays ``BUSY`` until every port has dropped ``paused``.
+
+No staged write reaches a unit before every unit shows ``paused``, and
+``pause_request`` stays high until the last one is answered, so no lookup sees
+part of a commit. A refused write does not stop the commit. A commit with
+nothing staged still pauses every unit once.
+
+Each write costs three clocks when its owner takes it in the clock it is
+offered and answers in the next clock. ``pause_request`` is then high for
+*W* + 3 *N* + 2 clocks, where *N* is the number of staged writes and *W* the
+number of clocks from the first clock of ``pause_request`` to the first clock in
+which every unit shows ``paused``. With every unit reaching ``paused`` within
+64 clocks, as the block conventions require, the longest pause is 114 clocks
+(0.34 us) for 16 writes. Slower answers lengthen it clock for clock.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Outcomes
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``COMMIT`` while a commit runs
+     - Refused with ``PSLVERR``; the running commit is not affected
+   * - ``TABLE_COMMAND`` (any code) while a commit runs
+     - Waits, then runs; a read returns the committed entry
+   * - ``CONTROL.STAGE_CLEAR`` while a commit runs
+     - Refused with ``PSLVERR``
+   * - Status event and a ``IRQ_STATUS`` clear of the same bit
+     - The bit stays set
+   * - Any other two accesses
+     - Never meet, because the unit takes one APB access at a time
+
+Table port protocol
+~~~~~~~~~~~~~~~~~~~
+
+The unit sends one request at a time on the whole table bus. It holds
+``req_valid`` and the request fields until ``req_ready`` and then waits for
+``resp_valid``, which must come at least one clock after the request was
+taken. ``req_data`` carries the entry for a write, and ``resp_data`` the entry
+for a read. A unit must keep ``paused`` high for as long as ``pause_request``
+is high once it has raised it, and drop it after ``pause_request`` falls.
+
+Reset
+-----
+
+A reset ends an access and a commit at once: ``PREADY`` and ``pause_request``
+fall, the staging buffer is emptied, and every register returns to its reset
+value. What the owning units keep of a commit cut by a reset is given in their
+own chapters.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/regs``, run by ``make test``) drives APB with
+random gaps and models 13 register windows and the nine table owners, with
+random ``req_ready``, random answer delays, random pause delays up to 63
+clocks and refused writes. A monitor predicts every ``PREADY``, ``PSLVERR``
+and ``PRDATA`` and the ``irq`` line in every clock. The owner models check
+that each staged write arrives only while every unit is paused and in staged
+order. The tests cover every ``PSLVERR`` case, ``PREADY`` before
+``operational`` and an access in the first clock of ``operational``,
+forwarding with slow units, table reads and direct writes, commits of 0 to 16
+writes, a 17th staged write, commands during a commit, the pause length
+formula (``commit_timing``), interrupts, random sequences and a reset in the
+middle of a commit and of a forwarded access.

@@ -1,0 +1,2 @@
+rtl/regs/kgw_regs_table.sv
+rtl/regs/kgw_regs.sv

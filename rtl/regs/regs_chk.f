@@ -1,0 +1,1 @@
+rtl/regs/kgw_regs_chk.sv

@@ -1,0 +1,1 @@
+rtl/stats/kgw_stats.sv

@@ -1,0 +1,1 @@
+rtl/stats/kgw_stats_chk.sv

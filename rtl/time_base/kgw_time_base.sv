@@ -1,0 +1,543 @@
+// Time base
+
+module kgw_time_base
+  import kgw_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     operational,
+    output logic                     init_done,
+           kgw_csr_if.unit           csr,
+           kgw_time_if.source        time_bus,
+    output logic              [31:0] time_ns,
+    output logic                     pulse_out
+);
+
+  localparam int unsigned INCREMENT_W = 8;
+  localparam int unsigned STEP_SECONDS_W = 32;
+  localparam int unsigned NANOS_SUM_W = 34;
+  localparam int unsigned NUM_CARRIES = 2;
+  localparam int unsigned NUM_WRAPS = 4;
+  localparam logic [NANOS_W-1:0] NS_PER_SECOND = NANOS_W'(1_000_000_000);
+  localparam logic [INCREMENT_W-1:0] INCREMENT_RESET = INCREMENT_W'(3);
+
+  // Register map, word offsets
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_NANOS = 10'h000;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_SECONDS_LOW = 10'h001;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_SECONDS_HIGH = 10'h002;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_FRACTION = 10'h003;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_LINEAR_LOW = 10'h004;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_LINEAR_HIGH = 10'h005;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_MONOTONIC = 10'h006;
+  localparam logic [CSR_ADDR_W-1:0] REG_INCREMENT_NS = 10'h008;
+  localparam logic [CSR_ADDR_W-1:0] REG_INCREMENT_FRACTION = 10'h009;
+  localparam logic [CSR_ADDR_W-1:0] REG_SET_SECONDS_LOW = 10'h00C;
+  localparam logic [CSR_ADDR_W-1:0] REG_SET_SECONDS_HIGH = 10'h00D;
+  localparam logic [CSR_ADDR_W-1:0] REG_SET_NANOS = 10'h00E;
+  localparam logic [CSR_ADDR_W-1:0] REG_STEP_TARGET_LOW = 10'h010;
+  localparam logic [CSR_ADDR_W-1:0] REG_STEP_TARGET_HIGH = 10'h011;
+  localparam logic [CSR_ADDR_W-1:0] REG_STEP_SECONDS = 10'h012;
+  localparam logic [CSR_ADDR_W-1:0] REG_STEP_NANOS = 10'h013;
+  localparam logic [CSR_ADDR_W-1:0] REG_STEP_OFFSET_LOW = 10'h014;
+  localparam logic [CSR_ADDR_W-1:0] REG_STEP_OFFSET_HIGH = 10'h015;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_COMMAND = 10'h018;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_STATUS = 10'h019;
+  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_START_LOW = 10'h020;
+  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_START_HIGH = 10'h021;
+  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_PERIOD = 10'h022;
+  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_WIDTH = 10'h023;
+  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_CONTROL = 10'h024;
+
+  // TIME_COMMAND codes, one bit each
+  localparam logic [31:0] COMMAND_SET = 32'h1;
+  localparam logic [31:0] COMMAND_ARM = 32'h2;
+  localparam logic [31:0] COMMAND_CANCEL = 32'h4;
+
+  // Nanoseconds taken off for wrap w, which counts from minus one second
+  function automatic logic signed [NANOS_SUM_W-1:0] wrap_amount(input int w);
+    return NANOS_SUM_W'(w - 1) * NANOS_SUM_W'(NS_PER_SECOND);
+  endfunction
+
+  typedef enum logic [2:0] {
+    PHASE_IDLE,
+    PHASE_SET_SCALE,
+    PHASE_SET_LOAD,
+    PHASE_SET_APPLY,
+    PHASE_STEP_SCALE,
+    PHASE_STEP_LOAD
+  } phase_e;
+
+  // Time state
+  logic [SECONDS_W-1:0] seconds_q;
+  logic [NANOS_W-1:0] nanos_q;
+  logic [FRAC_W-1:0] fraction_q;
+  logic [LINEAR_W-1:0] linear_q;
+  time_t monotonic_q;
+  logic [FRAC_W-1:0] monotonic_fraction_q;
+  logic step_valid_q;
+  logic [LINEAR_W-1:0] step_offset_q;
+
+  // Programmed values
+  logic [INCREMENT_W-1:0] increment_ns_q;
+  logic [FRAC_W-1:0] increment_fraction_q;
+  logic [FRAC_W-1:0] fraction_staged_q;
+  logic [SECONDS_W-1:0] set_seconds_q;
+  logic [NANOS_W-1:0] set_nanos_q;
+  logic [LINEAR_W-1:0] set_linear_q;
+  logic [LINEAR_W-1:0] step_target_q;
+  logic [STEP_SECONDS_W-1:0] step_seconds_q;
+  logic [NANOS_W-1:0] step_nanos_q;
+  logic step_negative_q;
+  logic [LINEAR_W-1:0] step_linear_q;
+  logic [LINEAR_W-1:0] pulse_start_q;
+  logic [31:0] pulse_period_q;
+  logic [31:0] pulse_width_q;
+  logic pulse_enable_q;
+
+  // Command state
+  phase_e phase_q;
+  logic armed_q;
+  logic applied_q;
+
+  // Snapshot for the atomic read
+  logic [SECONDS_W-1:0] snap_seconds_q;
+  logic [FRAC_W-1:0] snap_fraction_q;
+  logic [LINEAR_W-1:0] snap_linear_q;
+  time_t snap_monotonic_q;
+
+  // Register port
+  logic csr_accept;
+  logic csr_write;
+  logic [CSR_ADDR_W-1:0] csr_addr;
+  logic [31:0] csr_wdata;
+  logic resp_valid_q;
+  logic resp_error_q;
+  logic [31:0] resp_rdata_q;
+  logic [31:0] read_data;
+  logic read_ok;
+  logic write_ok;
+  logic write_increment;
+  logic command_set;
+  logic command_arm;
+  logic command_cancel;
+
+  // Derived constants, reloaded every clock
+  logic [INCREMENT_W-1:0] increment_ns_next;
+  logic [INCREMENT_W:0] increment_plus_one_q;
+  logic signed [31:0] wrap_q[NUM_CARRIES];
+  logic signed [NANOS_SUM_W-1:0] step_nanos_add_q[NUM_CARRIES][NUM_WRAPS];
+  logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS];
+  logic [LINEAR_W-1:0] step_linear_add_q[NUM_CARRIES];
+  logic [LINEAR_W:0] step_threshold_q[NUM_CARRIES];
+  logic [LINEAR_W-1:0] set_base_q[NUM_CARRIES];
+
+  // Signed step offset parts
+  logic signed [NANOS_SUM_W-1:0] step_nanos_signed;
+  logic signed [SECONDS_W-1:0] step_seconds_signed;
+
+  // Next-time datapath
+  logic carry;
+  logic [FRAC_W-1:0] fraction_sum;
+  logic monotonic_carry;
+  logic [FRAC_W-1:0] monotonic_fraction_sum;
+  logic [LINEAR_W-1:0] linear_plain[NUM_CARRIES];
+  logic [NANOS_W:0] nanos_plain[NUM_CARRIES];
+  logic signed [31:0] nanos_wrapped[NUM_CARRIES];
+  logic [SECONDS_W-1:0] seconds_plus_one;
+  logic signed [NANOS_SUM_W-1:0] nanos_stepped[NUM_CARRIES][NUM_WRAPS];
+  logic [SECONDS_W-1:0] seconds_stepped[NUM_WRAPS];
+  logic [LINEAR_W-1:0] linear_stepped[NUM_CARRIES];
+  logic step_reached[NUM_CARRIES];
+  logic [LINEAR_W-1:0] set_offset[NUM_CARRIES];
+  logic [1:0] wrap_select;
+  logic apply_set;
+  logic apply_step;
+
+  // Scale unit
+  logic scale_start;
+  logic scale_cancel;
+  logic scale_done;
+  logic [SECONDS_W-1:0] scale_seconds;
+  logic [NANOS_W-1:0] scale_nanos;
+  logic [LINEAR_W-1:0] scale_result;
+
+  logic set_busy;
+  logic step_busy;
+
+  assign csr_accept = csr.req_valid && csr.req_ready;
+  assign csr_write  = csr.req_write;
+  assign csr_addr   = csr.req_addr;
+  assign csr_wdata  = csr.req_wdata;
+
+  assign set_busy   = phase_q inside {PHASE_SET_SCALE, PHASE_SET_LOAD, PHASE_SET_APPLY};
+  assign step_busy  = phase_q inside {PHASE_STEP_SCALE, PHASE_STEP_LOAD};
+
+  // Decode register reads
+  always_comb begin
+    read_ok   = 1'b1;
+    read_data = '0;
+    unique case (csr_addr)
+      REG_TIME_NANOS: read_data = 32'(nanos_q);
+      REG_TIME_SECONDS_LOW: read_data = snap_seconds_q[31:0];
+      REG_TIME_SECONDS_HIGH: read_data = 32'(snap_seconds_q[SECONDS_W-1:32]);
+      REG_TIME_FRACTION: read_data = snap_fraction_q;
+      REG_TIME_LINEAR_LOW: read_data = snap_linear_q[31:0];
+      REG_TIME_LINEAR_HIGH: read_data = snap_linear_q[63:32];
+      REG_TIME_MONOTONIC: read_data = snap_monotonic_q;
+      REG_INCREMENT_NS: read_data = 32'(increment_ns_q);
+      REG_INCREMENT_FRACTION: read_data = fraction_staged_q;
+      REG_SET_SECONDS_LOW: read_data = set_seconds_q[31:0];
+      REG_SET_SECONDS_HIGH: read_data = 32'(set_seconds_q[SECONDS_W-1:32]);
+      REG_SET_NANOS: read_data = 32'(set_nanos_q);
+      REG_STEP_TARGET_LOW: read_data = step_target_q[31:0];
+      REG_STEP_TARGET_HIGH: read_data = step_target_q[63:32];
+      REG_STEP_SECONDS: read_data = step_seconds_q;
+      REG_STEP_NANOS: read_data = {step_negative_q, 1'b0, step_nanos_q};
+      REG_STEP_OFFSET_LOW: read_data = step_linear_q[31:0];
+      REG_STEP_OFFSET_HIGH: read_data = step_linear_q[63:32];
+      REG_TIME_COMMAND: read_data = '0;
+      REG_TIME_STATUS: read_data = {28'd0, applied_q, armed_q, step_busy, set_busy};
+      REG_PULSE_START_LOW: read_data = pulse_start_q[31:0];
+      REG_PULSE_START_HIGH: read_data = pulse_start_q[63:32];
+      REG_PULSE_PERIOD: read_data = pulse_period_q;
+      REG_PULSE_WIDTH: read_data = pulse_width_q;
+      REG_PULSE_CONTROL: read_data = {31'd0, pulse_enable_q};
+      default: read_ok = 1'b0;
+    endcase
+  end
+
+  // Decide whether a write is taken
+  always_comb begin
+    write_ok = 1'b0;
+    unique case (csr_addr)
+      REG_INCREMENT_NS, REG_INCREMENT_FRACTION: write_ok = 1'b1;
+      REG_SET_SECONDS_LOW, REG_SET_SECONDS_HIGH: write_ok = !set_busy;
+      REG_SET_NANOS: write_ok = !set_busy && csr_wdata[NANOS_W-1:0] < NS_PER_SECOND;
+      REG_STEP_TARGET_LOW, REG_STEP_TARGET_HIGH, REG_STEP_SECONDS:
+      write_ok = !step_busy && !armed_q;
+      REG_STEP_NANOS: write_ok = !step_busy && !armed_q && csr_wdata[NANOS_W-1:0] < NS_PER_SECOND;
+      REG_TIME_COMMAND: begin
+        unique case (csr_wdata)
+          COMMAND_SET: write_ok = phase_q == PHASE_IDLE;
+          COMMAND_ARM: write_ok = phase_q == PHASE_IDLE && !armed_q;
+          COMMAND_CANCEL: write_ok = 1'b1;
+          default: write_ok = 1'b0;
+        endcase
+      end
+      REG_PULSE_START_LOW, REG_PULSE_START_HIGH, REG_PULSE_PERIOD, REG_PULSE_WIDTH,
+      REG_PULSE_CONTROL:
+      write_ok = 1'b1;
+      default: write_ok = 1'b0;
+    endcase
+  end
+
+  assign write_increment = csr_accept && csr_write && write_ok && csr_addr == REG_INCREMENT_NS;
+  assign command_set = csr_accept && csr_write && write_ok && csr_addr == REG_TIME_COMMAND
+                       && csr_wdata == COMMAND_SET;
+  assign command_arm = csr_accept && csr_write && write_ok && csr_addr == REG_TIME_COMMAND
+                       && csr_wdata == COMMAND_ARM;
+  assign command_cancel = csr_accept && csr_write && write_ok && csr_addr == REG_TIME_COMMAND
+                          && csr_wdata == COMMAND_CANCEL;
+
+  // Answer one clock after the request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.req_ready <= 1'b0;
+      resp_valid_q <= 1'b0;
+      resp_error_q <= 1'b0;
+      resp_rdata_q <= '0;
+      init_done <= 1'b0;
+    end else begin
+      csr.req_ready <= 1'b1;
+      init_done <= 1'b1;
+      resp_valid_q <= csr_accept;
+      if (csr_accept) begin
+        resp_error_q <= csr_write ? !write_ok : !read_ok;
+        resp_rdata_q <= (csr_write || !read_ok) ? '0 : read_data;
+      end
+    end
+  end
+
+  assign csr.resp_valid = resp_valid_q;
+  assign csr.resp_error = resp_error_q;
+  assign csr.resp_rdata = resp_rdata_q;
+
+  // Programmed registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      increment_ns_q <= INCREMENT_RESET;
+      increment_fraction_q <= '0;
+      fraction_staged_q <= '0;
+      set_seconds_q <= '0;
+      set_nanos_q <= '0;
+      step_target_q <= '0;
+      step_seconds_q <= '0;
+      step_nanos_q <= '0;
+      step_negative_q <= 1'b0;
+      pulse_start_q <= '0;
+      pulse_period_q <= '0;
+      pulse_width_q <= '0;
+      pulse_enable_q <= 1'b0;
+    end else if (csr_accept && csr_write && write_ok) begin
+      unique case (csr_addr)
+        REG_INCREMENT_NS: begin
+          increment_ns_q <= csr_wdata[INCREMENT_W-1:0];
+          increment_fraction_q <= fraction_staged_q;
+        end
+        REG_INCREMENT_FRACTION: fraction_staged_q <= csr_wdata;
+        REG_SET_SECONDS_LOW: set_seconds_q[31:0] <= csr_wdata;
+        REG_SET_SECONDS_HIGH: set_seconds_q[SECONDS_W-1:32] <= csr_wdata[SECONDS_W-33:0];
+        REG_SET_NANOS: set_nanos_q <= csr_wdata[NANOS_W-1:0];
+        REG_STEP_TARGET_LOW: step_target_q[31:0] <= csr_wdata;
+        REG_STEP_TARGET_HIGH: step_target_q[63:32] <= csr_wdata;
+        REG_STEP_SECONDS: step_seconds_q <= csr_wdata;
+        REG_STEP_NANOS: begin
+          step_nanos_q <= csr_wdata[NANOS_W-1:0];
+          step_negative_q <= csr_wdata[31];
+        end
+        REG_PULSE_START_LOW: pulse_start_q[31:0] <= csr_wdata;
+        REG_PULSE_START_HIGH: pulse_start_q[63:32] <= csr_wdata;
+        REG_PULSE_PERIOD: pulse_period_q <= csr_wdata;
+        REG_PULSE_WIDTH: pulse_width_q <= csr_wdata;
+        REG_PULSE_CONTROL: pulse_enable_q <= csr_wdata[0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Snapshot on a read of the first time word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_seconds_q <= '0;
+      snap_fraction_q <= '0;
+      snap_linear_q <= '0;
+      snap_monotonic_q <= '0;
+    end else if (csr_accept && !csr_write && csr_addr == REG_TIME_NANOS) begin
+      snap_seconds_q <= seconds_q;
+      snap_fraction_q <= fraction_q;
+      snap_linear_q <= linear_q;
+      snap_monotonic_q <= monotonic_q;
+    end
+  end
+
+  // Share one scale unit between set and step
+  assign scale_start   = command_set || command_arm;
+  assign scale_cancel  = command_cancel && step_busy;
+  assign scale_seconds = command_set ? set_seconds_q : SECONDS_W'(step_seconds_q);
+  assign scale_nanos   = command_set ? set_nanos_q : step_nanos_q;
+
+  kgw_time_scale u_scale (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(scale_start),
+      .cancel(scale_cancel),
+      .seconds(scale_seconds),
+      .nanos(scale_nanos),
+      .done(scale_done),
+      .result(scale_result)
+  );
+
+  // Sequence sets and steps
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q   <= PHASE_IDLE;
+      armed_q   <= 1'b0;
+      applied_q <= 1'b0;
+    end else begin
+      unique case (phase_q)
+        PHASE_IDLE: begin
+          if (command_set) begin
+            phase_q <= PHASE_SET_SCALE;
+          end else if (command_arm) begin
+            phase_q   <= PHASE_STEP_SCALE;
+            applied_q <= 1'b0;
+          end
+        end
+        PHASE_SET_SCALE: begin
+          if (scale_done) begin
+            phase_q <= PHASE_SET_LOAD;
+          end
+        end
+        PHASE_SET_LOAD: phase_q <= PHASE_SET_APPLY;
+        PHASE_SET_APPLY: phase_q <= PHASE_IDLE;
+        PHASE_STEP_SCALE: begin
+          if (command_cancel) begin
+            phase_q <= PHASE_IDLE;
+          end else if (scale_done) begin
+            phase_q <= PHASE_STEP_LOAD;
+          end
+        end
+        PHASE_STEP_LOAD: begin
+          phase_q <= PHASE_IDLE;
+          armed_q <= !command_cancel;
+        end
+        default: phase_q <= PHASE_IDLE;
+      endcase
+      if (apply_step) begin
+        armed_q   <= 1'b0;
+        applied_q <= 1'b1;
+      end
+      if (command_cancel) begin
+        armed_q <= 1'b0;
+      end
+    end
+  end
+
+  // Latch the scaled values
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_linear_q  <= '0;
+      step_linear_q <= '0;
+    end else if (scale_done && phase_q == PHASE_SET_SCALE) begin
+      set_linear_q <= scale_result;
+    end else if (scale_done && phase_q == PHASE_STEP_SCALE) begin
+      step_linear_q <= step_negative_q ? -scale_result : scale_result;
+    end
+  end
+
+  // Reload the constants from the increment of the next clock
+  // The reset value is forced here so that the constants are right in the first clock after reset.
+  always_comb begin
+    if (!rst_n) begin
+      increment_ns_next = INCREMENT_RESET;
+    end else if (write_increment) begin
+      increment_ns_next = csr_wdata[INCREMENT_W-1:0];
+    end else begin
+      increment_ns_next = increment_ns_q;
+    end
+  end
+
+  // Sign the step offset
+  always_comb begin
+    if (step_negative_q) begin
+      step_nanos_signed   = -NANOS_SUM_W'(step_nanos_q);
+      step_seconds_signed = -SECONDS_W'(step_seconds_q);
+    end else begin
+      step_nanos_signed   = NANOS_SUM_W'(step_nanos_q);
+      step_seconds_signed = SECONDS_W'(step_seconds_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    increment_plus_one_q <= {1'b0, increment_ns_next} + 1'b1;
+    for (int c = 0; c < NUM_CARRIES; c++) begin
+      wrap_q[c] <= 32'(increment_ns_next) + 32'(c) - 32'(NS_PER_SECOND);
+      step_linear_add_q[c] <= step_linear_q + LINEAR_W'(increment_ns_next) + LINEAR_W'(c);
+      step_threshold_q[c] <= {1'b0, step_target_q} - (LINEAR_W + 1)'(increment_ns_next)
+                             - (LINEAR_W + 1)'(c);
+      set_base_q[c] <= set_linear_q - LINEAR_W'(increment_ns_next) - LINEAR_W'(c);
+      for (int w = 0; w < NUM_WRAPS; w++) begin
+        step_nanos_add_q[c][w] <= NANOS_SUM_W'(increment_ns_next) + NANOS_SUM_W'(c)
+                                  + step_nanos_signed - wrap_amount(w);
+      end
+    end
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      step_seconds_add_q[w] <= step_seconds_signed + SECONDS_W'(w - 1);
+    end
+  end
+
+  // Fraction carries
+  assign {carry, fraction_sum} = {1'b0, fraction_q} + {1'b0, increment_fraction_q};
+  assign {monotonic_carry, monotonic_fraction_sum} = {1'b0, monotonic_fraction_q}
+                                                     + {1'b0, increment_fraction_q};
+
+  // Both carry cases in parallel, picked late by the carry
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIES; c++) begin
+      logic [INCREMENT_W:0] increment;
+      increment = (c == 0) ? {1'b0, increment_ns_q} : increment_plus_one_q;
+      linear_plain[c] = linear_q + LINEAR_W'(increment);
+      nanos_plain[c] = {1'b0, nanos_q} + (NANOS_W + 1)'(increment);
+      nanos_wrapped[c] = signed'(32'(nanos_q)) + wrap_q[c];
+      linear_stepped[c] = linear_q + step_linear_add_q[c];
+      step_reached[c] = step_threshold_q[c][LINEAR_W]
+                        || linear_q >= step_threshold_q[c][LINEAR_W-1:0];
+      set_offset[c] = set_base_q[c] - linear_q;
+      for (int w = 0; w < NUM_WRAPS; w++) begin
+        nanos_stepped[c][w] = signed'(NANOS_SUM_W'(nanos_q)) + step_nanos_add_q[c][w];
+      end
+    end
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      seconds_stepped[w] = seconds_q + step_seconds_add_q[w];
+    end
+    seconds_plus_one = seconds_q + 1'b1;
+  end
+
+  // Pick the wrap whose nanoseconds land in range
+  always_comb begin
+    if (!nanos_stepped[carry][3][NANOS_SUM_W-1]) begin
+      wrap_select = 2'd3;
+    end else if (!nanos_stepped[carry][2][NANOS_SUM_W-1]) begin
+      wrap_select = 2'd2;
+    end else if (!nanos_stepped[carry][1][NANOS_SUM_W-1]) begin
+      wrap_select = 2'd1;
+    end else begin
+      wrap_select = 2'd0;
+    end
+  end
+
+  assign apply_set  = phase_q == PHASE_SET_APPLY;
+  assign apply_step = armed_q && !apply_set && step_reached[carry];
+
+  // Advance both views, then the monotonic count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seconds_q <= '0;
+      nanos_q <= '0;
+      fraction_q <= '0;
+      linear_q <= '0;
+      monotonic_q <= '0;
+      monotonic_fraction_q <= '0;
+      step_valid_q <= 1'b0;
+      step_offset_q <= '0;
+    end else begin
+      monotonic_q <= monotonic_q + TIME_W'(increment_ns_q) + TIME_W'(monotonic_carry);
+      monotonic_fraction_q <= monotonic_fraction_sum;
+      step_valid_q <= apply_set || apply_step;
+      if (apply_set) begin
+        seconds_q <= set_seconds_q;
+        nanos_q <= set_nanos_q;
+        fraction_q <= '0;
+        linear_q <= set_linear_q;
+        step_offset_q <= set_offset[carry];
+      end else if (apply_step) begin
+        seconds_q <= seconds_stepped[wrap_select];
+        nanos_q <= NANOS_W'(nanos_stepped[carry][wrap_select]);
+        fraction_q <= fraction_sum;
+        linear_q <= linear_stepped[carry];
+        step_offset_q <= step_linear_q;
+      end else begin
+        fraction_q <= fraction_sum;
+        linear_q   <= linear_plain[carry];
+        if (!nanos_wrapped[carry][31]) begin
+          seconds_q <= seconds_plus_one;
+          nanos_q   <= NANOS_W'(nanos_wrapped[carry]);
+        end else begin
+          nanos_q <= NANOS_W'(nanos_plain[carry]);
+        end
+      end
+    end
+  end
+
+  kgw_time_pulse u_pulse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(operational && pulse_enable_q),
+      .start_time(pulse_start_q),
+      .period(pulse_period_q),
+      .width(pulse_width_q),
+      .linear_ns(linear_q),
+      .pulse_out(pulse_out)
+  );
+
+  // Time outputs
+  assign time_bus.linear_ns = linear_q;
+  assign time_bus.fraction = fraction_q;
+  assign time_bus.seconds = seconds_q;
+  assign time_bus.nanos = nanos_q;
+  assign time_bus.monotonic_ns = monotonic_q;
+  assign time_bus.step_valid = step_valid_q;
+  assign time_bus.step_offset = step_offset_q;
+  assign time_ns = linear_q[TIME_W-1:0];
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/time_base/kgw_time_scale.sv
+rtl/time_base/kgw_time_pulse.sv
+rtl/time_base/kgw_time_base.sv

@@ -1,0 +1,1 @@
+rtl/time_base/kgw_time_base_chk.sv
