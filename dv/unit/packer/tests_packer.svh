@@ -1,0 +1,755 @@
+// Packer unit tests, included in the testbench module
+
+  // Load a calendar into the admin bank and bring it in at base
+  task automatic program_port(int port, int unsigned cycle_ns, longint base, int unsigned lead,
+                              int unsigned offsets [$], int streams [$]);
+    foreach (offsets[index]) begin
+      write_slot(port, index, offsets[index], streams[index]);
+    end
+    write_calendar_length(port, offsets.size());
+    start_timer(port, cycle_ns, base, lead);
+    arm_change(port, cycle_ns, base);
+    fork
+      finish_change(port);
+    join_none
+  endtask
+
+  task automatic stop_timers();
+    @(negedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      timer_running[port] = 1'b0;
+      model_running[port] = 0;
+    end
+  endtask
+
+  task automatic common_setup();
+    wait_init();
+    set_source_mac(0, 48'h02_00_00_00_0A_01);
+    set_source_mac(1, 48'h02_00_00_00_0B_01);
+  endtask
+
+  task automatic wait_until(longint when_ns);
+    while (linear < when_ns) @(posedge clk);
+  endtask
+
+  task automatic finish_test();
+    stop_timers();
+    drain();
+    check_leaks_and_stats();
+  endtask
+
+  task automatic test_smoke();
+    longint base;
+    common_setup();
+    default_stream(5, 1);
+    base = linear + 60_000;
+    program_port(0, 40_000, base, 5_000, '{10_000}, '{5});
+    for (int index = 0; index < 12; index++) begin
+      send_record(5, index % NUM_CAN, random_dlc(), index % 2);
+    end
+    wait_until(base + 45_000);
+    for (int index = 0; index < 8; index++) begin
+      send_record(5, 2, 8, 0);
+    end
+    wait_until(base + 170_000);
+    finish_test();
+  endtask
+
+  // Enqueue on one queue in every clock around its snapshot and its pops
+  task automatic test_enqueue_race();
+    longint base;
+    common_setup();
+    default_stream(1, 1);
+    base = linear + 40_000;
+    program_port(0, 20_000, base, 3_000, '{5_000}, '{1});
+    for (int round = 0; round < 10; round++) begin
+      longint fire_ns;
+      fire_ns = base + round * 20_000 + 5_000 - 3_000;
+      wait_until(fire_ns - 3 * (40 + 7 * round));
+      for (int index = 0; index < 110; index++) begin
+        send_record(1, (index / 16) % 2, 0, 0);
+      end
+      run_clocks(5);
+    end
+    wait_until(base + 230_000);
+    finish_test();
+  endtask
+
+  // Slots at offset zero and below the lead fire a lead early with the right time
+  task automatic test_slot_timing();
+    longint base;
+    common_setup();
+    for (int stream = 10; stream < 14; stream++) begin
+      default_stream(stream, 1);
+    end
+    base = linear + 80_000;
+    max_fire_latency = 16;
+    check_deadline = 1;
+    program_port(0, 50_000, base, 4_000, '{0, 1_500, 3_999, 20_000}, '{10, 11, 12, 13});
+    for (int round = 0; round < 4; round++) begin
+      for (int stream = 10; stream < 14; stream++) begin
+        send_record(stream, stream % NUM_CAN, random_dlc(), 1);
+        send_record(stream, (stream + 1) % NUM_CAN, random_dlc(), 0);
+      end
+      run_clocks(16_000);
+    end
+    wait_until(base + 260_000);
+    finish_test();
+  endtask
+
+  // A stream on both ports: one container per slot per port, equal sequence numbers
+  task automatic test_replicated();
+    longint base;
+    int copies;
+    common_setup();
+    default_stream(7, 3);
+    default_stream(8, 1);
+    base = linear + 50_000;
+    program_port(0, 30_000, base, 6_000, '{4_000, 16_000}, '{7, 8});
+    begin
+      int unsigned no_offsets [$];
+      int no_streams [$];
+      program_port(1, 30_000, base, 6_000, no_offsets, no_streams);
+    end
+    for (int round = 0; round < 8; round++) begin
+      for (int index = 0; index < 6; index++) begin
+        send_record(7, $urandom % NUM_CAN, random_dlc(), 1);
+        send_record(8, $urandom % NUM_CAN, random_dlc(), 1);
+      end
+      run_clocks(10_000);
+    end
+    wait_until(base + 300_000);
+    copies = copies_received;
+    finish_test();
+    if (stat_count[STAT_SET_STREAM][7][STAT_CONTAINERS] < 9) begin
+      fail($sformatf("stream 7 built only %0d containers", stat_count[STAT_SET_STREAM][7][STAT_CONTAINERS]));
+    end
+    if (copies_received != 2 * stat_count[STAT_SET_STREAM][7][STAT_CONTAINERS]
+                           + stat_count[STAT_SET_STREAM][8][STAT_CONTAINERS]) begin
+      fail($sformatf("%0d copies for %0d two-port and %0d one-port containers", copies_received,
+                     stat_count[STAT_SET_STREAM][7][STAT_CONTAINERS], stat_count[STAT_SET_STREAM][8][STAT_CONTAINERS]));
+    end
+  endtask
+
+  // Full containers of smallest records on both ports in the same instant
+  task automatic test_build_time();
+    longint base;
+    longint worst_single;
+    common_setup();
+    default_stream(20, 1);
+    default_stream(21, 2);
+    default_stream(22, 3);
+    default_stream(23, 2);
+    // Answer allocations six clocks and reads three clocks after their handshakes
+    alloc_latency = 5;
+    read_latency = 2;
+    base = linear + 150_000;
+    check_deadline = 1;
+    program_port(0, 125_000, base, 3_500, '{30_000, 80_000}, '{20, 22});
+    program_port(1, 125_000, base, 3_500, '{30_000, 80_000}, '{21, 23});
+    for (int round = 0; round < 3; round++) begin
+      for (int index = 0; index < 130; index++) begin
+        send_record(20, index % NUM_CAN, 0, 0);
+        send_record(21, index % NUM_CAN, 0, 0);
+        send_record(22, index % NUM_CAN, 0, 0);
+        send_record(23, index % NUM_CAN, 0, 0);
+      end
+      wait_until(base + round * 125_000 + 100_000);
+    end
+    wait_until(base + 3 * 125_000 + 10_000);
+    worst_single = build_time_max;
+    $display("slot fire to last tail flit, worst over both ports: %0d clocks (%0d ns)",
+             build_time_max, build_time_max * CLOCK_NS);
+    foreach (copy_tail_edge[id]) begin
+      if (expects.exists(id)) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (expects[id].mask[port]) begin
+            $display("  stream %0d port %0d: %0d clocks", expects[id].stream, port,
+                     copy_tail_edge[id][port] - expects[id].fire_edge);
+          end
+        end
+      end
+    end
+    finish_test();
+    if (worst_single * CLOCK_NS > 3_500) begin
+      fail($sformatf("two full builds took %0d clocks, longer than the 3.5 us lead", worst_single));
+    end
+  endtask
+
+  // Swap at an armed base time: old slots before it and new slots after it fire once
+  task automatic test_calendar_swap();
+    longint base;
+    longint swap_at;
+    common_setup();
+    for (int stream = 30; stream < 36; stream++) begin
+      default_stream(stream, 1);
+    end
+    base = linear + 40_000;
+    program_port(0, 30_000, base, 5_000, '{5_000, 15_000, 25_000}, '{30, 31, 32});
+    wait_until(base + 10_000);
+
+    // Swap inside a cycle, so the old 25 us slot of that cycle must not fire
+    write_slot(0, 0, 2_000, 33);
+    write_slot(0, 1, 12_000, 34);
+    write_slot(0, 2, 13_000, 35);
+    write_calendar_length(0, 3);
+    swap_at = base + 2 * 30_000 + 20_000;
+    arm_change(0, 20_000, swap_at);
+    write_slot(0, 3, 1_000, 30, 1);
+    write_calendar_length(0, 2, 1);
+    fork
+      finish_change(0);
+    join_none
+    for (int round = 0; round < 10; round++) begin
+      for (int stream = 30; stream < 36; stream++) begin
+        send_record(stream, stream % NUM_CAN, random_dlc(), 1);
+      end
+      run_clocks(5_000);
+    end
+    wait_until(swap_at + 100_000);
+    finish_test();
+    if (stat_count[STAT_SET_STREAM][32][STAT_CONTAINERS] != 2) begin
+      fail($sformatf("old slot after the swap point built %0d times, expected 2",
+                     stat_count[STAT_SET_STREAM][32][STAT_CONTAINERS]));
+    end
+  endtask
+
+  // Expired heads dropped and counted, aged heads first and oldest first
+  task automatic test_aging_expiry();
+    longint base;
+    common_setup();
+    default_stream(40, 1, 50_000, 20_000);
+    base = linear + 40_000;
+    program_port(0, 30_000, base, 5_000, '{10_000}, '{40});
+    for (int round = 0; round < 4; round++) begin
+      for (int channel = 0; channel < NUM_CAN; channel++) begin
+        send_record(40, channel, random_dlc(), 1, 70_000 + channel * 1_000);
+        send_record(40, channel, random_dlc(), 1, 30_000 + (5 - channel) * 1_500);
+        send_record(40, channel, random_dlc(), 1, 25_000 + channel * 700);
+        send_record(40, channel, random_dlc(), 1, 0);
+      end
+      run_clocks(10_000);
+    end
+    wait_until(base + 160_000);
+    finish_test();
+    if (records_expired < 24) begin
+      fail($sformatf("only %0d records expired", records_expired));
+    end
+  endtask
+
+  // Deficits carry over between slots when containers fill
+  task automatic test_drr_carry();
+    longint base;
+    common_setup();
+    default_stream(41, 1);
+    set_quantum(0, 76);
+    set_quantum(1, 100);
+    set_quantum(2, 200);
+    set_quantum(3, 300);
+    set_quantum(4, 90);
+    set_quantum(5, 150);
+    base = linear + 40_000;
+    program_port(0, 20_000, base, 4_000, '{6_000}, '{41});
+    for (int index = 0; index < 40; index++) begin
+      for (int channel = 0; channel < NUM_CAN; channel++) begin
+        send_record(41, channel, random_dlc(), 1);
+      end
+    end
+    wait_until(base + 200_000);
+    finish_test();
+  endtask
+
+  // Records that do not fit stay queued for the next slot
+  task automatic test_oversize();
+    longint base;
+    common_setup();
+    default_stream(42, 1);
+    set_quantum(0, 2000);
+    base = linear + 40_000;
+    program_port(0, 20_000, base, 4_000, '{6_000}, '{42});
+    for (int index = 0; index < 25; index++) begin
+      send_record(42, 0, 15, 1);
+    end
+    for (int index = 0; index < 10; index++) begin
+      send_record(42, 1, 0, 0);
+    end
+    wait_until(base + 100_000);
+    finish_test();
+  endtask
+
+  // A slot with nothing pending still sends a minimum frame
+  task automatic test_empty_containers();
+    longint base;
+    common_setup();
+    default_stream(43, 3);
+    base = linear + 30_000;
+    program_port(0, 15_000, base, 3_000, '{1_000}, '{43});
+    wait_until(base + 80_000);
+    finish_test();
+    if (stat_count[STAT_SET_STREAM][43][STAT_EMPTY_CONTAINERS] < 5) begin
+      fail("too few empty containers");
+    end
+  endtask
+
+  // Reset in the middle of traffic, then a record and a register access in the first clock after init
+  task automatic test_reset_mid();
+    longint base;
+    longint open_edge;
+    logic [31:0] rdata;
+    bit error;
+    common_setup();
+    default_stream(50, 3);
+    base = linear + 30_000;
+    out_stall_pct = 20;
+    program_port(0, 20_000, base, 5_000, '{3_000}, '{50});
+    for (int index = 0; index < 40; index++) begin
+      send_record(50, index % NUM_CAN, random_dlc(), 1);
+    end
+    wait_until(base + 20_000 + 3_000 - 5_000 + 300);
+    $display("reset at edge %0d", edge_count);
+
+    apply_reset();
+    clear_counts();
+    expects.delete();
+    out_stall_pct = 0;
+    send_record(51, 2, 3, 0);
+    fork
+      begin
+        logic [31:0] status;
+        bit status_error;
+        csr_access(0, 'h000, '0, status, status_error);
+        if (status_error || status[0] !== 1'b1) begin
+          fail("status read in the first clock after init");
+        end
+      end
+    join_none
+    wait_init();
+    open_edge = edge_count;
+    @(posedge clk);
+    @(posedge clk);
+    if (queues[51][2].size() != 1 || queues[51][2][0].tail_edge != open_edge + 1) begin
+      fail("record not taken in the first clock after init");
+    end
+    wait fork;
+    set_source_mac(0, 48'h02_00_00_00_0A_01);
+    set_source_mac(1, 48'h02_00_00_00_0B_01);
+    default_stream(51, 1);
+    base = linear + 30_000;
+    program_port(0, 20_000, base, 5_000, '{3_000}, '{51});
+    for (int index = 0; index < 20; index++) begin
+      send_record(51, index % NUM_CAN, random_dlc(), 1);
+    end
+    wait_until(base + 70_000);
+    csr_access(0, 'h000, '0, rdata, error);
+    finish_test();
+  endtask
+
+  // A step longer than a cycle: the calendar restarts at base plus whole cycles
+  task automatic test_restart();
+    longint base;
+    common_setup();
+    default_stream(60, 1);
+    default_stream(61, 1);
+    base = linear + 40_000;
+    program_port(0, 30_000, base, 5_000, '{7_000, 21_000}, '{60, 61});
+    for (int round = 0; round < 3; round++) begin
+      send_record(60, 0, 4, 0);
+      send_record(61, 1, 4, 0);
+      run_clocks(10_000);
+    end
+    wait_until(base + 70_000);
+
+    // Forward step of 3.4 cycles
+    @(negedge clk);
+    step_pending = 102_000;
+    @(negedge clk);
+    timer_restart[0] = 1'b1;
+    model_start_port(0, linear + timer_lead[0]);
+    @(negedge clk);
+    timer_restart[0] = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      send_record(60, 0, 4, 0);
+      send_record(61, 1, 4, 0);
+      run_clocks(10_000);
+    end
+
+    // Backward step of 2.5 cycles
+    @(negedge clk);
+    step_pending = -75_000;
+    @(negedge clk);
+    timer_restart[0] = 1'b1;
+    model_start_port(0, linear + timer_lead[0]);
+    @(negedge clk);
+    timer_restart[0] = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      send_record(60, 0, 4, 0);
+      run_clocks(10_000);
+    end
+    finish_test();
+  endtask
+
+  // A refused cell abandons the copy, counts no buffer and frees everything
+  task automatic test_no_buffer();
+    longint base;
+    common_setup();
+    default_stream(44, 1);
+    base = linear + 30_000;
+    program_port(0, 20_000, base, 5_000, '{5_000}, '{44});
+    for (int round = 0; round < 6; round++) begin
+      for (int index = 0; index < 30; index++) begin
+        send_record(44, index % NUM_CAN, random_dlc(), 1);
+      end
+      while (!(frer.req_valid && frer.req_stream == 44)) @(posedge clk);
+      run_clocks(round * 7);
+      if (round % 2 == 0) begin
+        refuse_allocs = 1;
+      end
+      run_clocks(4_000);
+    end
+    finish_test();
+    if (refused_count != 3) begin
+      fail($sformatf("%0d allocations refused, expected 3", refused_count));
+    end
+  endtask
+
+  // Register window, table access and the commit pause
+  task automatic test_tables();
+    logic [31:0] rdata;
+    logic [127:0] table_data;
+    bit error;
+    longint base;
+    longint request_edge;
+    stream_setup_t entry;
+    common_setup();
+
+    csr_read('h000, rdata);
+    if (rdata[0] !== 1'b1) begin
+      fail("status does not show init done");
+    end
+    csr_read('h001, rdata);
+    if (rdata != 32'h0000_0A01) begin
+      fail("source MAC A low read back wrong");
+    end
+    csr_read('h00A, rdata);
+    if (rdata != 128) begin
+      fail($sformatf("quantum reset value %0d", rdata));
+    end
+    csr_write('h000, 1, 1);
+    csr_write('h011, 1, 1);
+    csr_write('h3FF, 1, 1);
+    csr_write('h009, 75, 1);
+    csr_write('h009, 2048, 1);
+    csr_write('h009, 76);
+    csr_write('h010, 513, 1);
+    csr_write('h010, 512);
+    csr_read('h010, rdata);
+    if (rdata != 512) begin
+      fail("admin length read back wrong");
+    end
+    csr_write('h010, 0);
+
+    entry.destination = 48'h0123_4567_89AB;
+    entry.vid = 12'hABC;
+    entry.pcp = 3'd5;
+    entry.port_mask = 2'd3;
+    entry.tc = 3'd6;
+    entry.max_age = 28'h0FE_DCBA;
+    entry.aging_threshold = 28'h123_4567;
+    write_stream(200, entry);
+    table_access(0, TABLE_PACKER_STREAM, 200, '0, table_data, error);
+    if (error || table_data != stream_entry(entry)) begin
+      fail("stream entry read back wrong");
+    end
+    table_access(1, TABLE_PACKER_STREAM, 256, '1, table_data, error);
+    if (!error) begin
+      fail("stream index 256 accepted");
+    end
+    table_access(1, TABLE_CALENDAR_A, 512, '0, table_data, error);
+    if (!error) begin
+      fail("calendar index 512 accepted");
+    end
+    table_access(0, TABLE_GATE_LIST_A, 0, '0, table_data, error);
+    if (!error) begin
+      fail("foreign table answered");
+    end
+    write_slot(1, 17, 32'h0001_2345, 99);
+    table_access(0, TABLE_CALENDAR_B, 17, '0, table_data, error);
+    if (error || table_data != {88'd0, 8'd99, 32'h0001_2345}) begin
+      fail("calendar entry read back wrong");
+    end
+
+    // Commit pause while slots keep firing
+    default_stream(70, 1);
+    base = linear + 20_000;
+    program_port(0, 10_000, base, 3_000, '{2_000}, '{70});
+    for (int round = 0; round < 6; round++) begin
+      send_record(70, round % NUM_CAN, random_dlc(), 1);
+      wait_until(base + round * 10_000 + 2_000 - 3_000 - 30);
+      tables.pause_request <= 1'b1;
+      request_edge = edge_count;
+      while (!tables.paused) begin
+        @(posedge clk);
+        if (edge_count - request_edge > 64) begin
+          fail("paused not reached within 64 clocks");
+          break;
+        end
+      end
+      entry = setup[70];
+      entry.vid = 12'(300 + round);
+      write_stream(70, entry);
+      run_clocks(20 + $urandom % 30);
+      tables.pause_request <= 1'b0;
+      run_clocks(2);
+    end
+    wait_until(base + 80_000);
+    finish_test();
+  endtask
+
+  // Random streams, traffic and back-pressure on every handshake
+  task automatic test_random();
+    longint base;
+    int streams [$];
+    int unsigned offsets_a [$];
+    int streams_a [$];
+    int unsigned offsets_b [$];
+    int streams_b [$];
+    int unsigned offset;
+    int cycles;
+    common_setup();
+    in_gap_pct = 20;
+    out_stall_pct = 25;
+    alloc_stall_pct = 20;
+    write_stall_pct = 20;
+    read_stall_pct = 20;
+    free_stall_pct = 20;
+    frer_stall_pct = 30;
+    stat_stall_pct = 30;
+    max_delay = 5;
+    for (int channel = 0; channel < NUM_CAN; channel++) begin
+      set_quantum(channel, 76 + $urandom % 300);
+    end
+    offset = 1_000;
+    for (int index = 0; index < 8; index++) begin
+      int stream;
+      int mask;
+      stream = 100 + index * 7;
+      mask = (index < 4) ? 1 : (index < 6) ? 2 : 3;
+      default_stream(stream, mask, (index % 3 == 0) ? 60_000 : 0, (index % 2 == 0) ? 25_000 : 0);
+      streams.push_back(stream);
+      offset += 1_000 + $urandom % 3_000;
+      if (mask == 2) begin
+        offsets_b.push_back(offset);
+        streams_b.push_back(stream);
+      end else begin
+        offsets_a.push_back(offset);
+        streams_a.push_back(stream);
+      end
+    end
+    base = linear + 40_000;
+    program_port(0, 40_000, base, 8_000, offsets_a, streams_a);
+    program_port(1, 40_000, base, 8_000, offsets_b, streams_b);
+    cycles = 8;
+    for (int step = 0; step < cycles * 20; step++) begin
+      int burst;
+      burst = $urandom % 6;
+      for (int index = 0; index < burst; index++) begin
+        send_record(streams[$urandom % streams.size()], $urandom % NUM_CAN, random_dlc(), $urandom % 2,
+                    ($urandom % 4 == 0) ? $urandom % 90_000 : 0);
+      end
+      run_clocks(600 + $urandom % 800);
+    end
+    finish_test();
+  endtask
+
+  // Heavy random load: containers fill, channels block and deficits carry over
+  task automatic test_random_heavy();
+    longint base;
+    int streams [$];
+    int unsigned offsets_a [$];
+    int streams_a [$];
+    int unsigned offsets_b [$];
+    int streams_b [$];
+    int unsigned offset;
+    common_setup();
+    in_gap_pct = 5;
+    out_stall_pct = 15;
+    alloc_stall_pct = 10;
+    write_stall_pct = 10;
+    read_stall_pct = 10;
+    free_stall_pct = 10;
+    frer_stall_pct = 10;
+    stat_stall_pct = 10;
+    max_delay = 6;
+    for (int channel = 0; channel < NUM_CAN; channel++) begin
+      set_quantum(channel, 76 + $urandom % 200);
+    end
+    offset = 2_000;
+    for (int index = 0; index < 6; index++) begin
+      int stream;
+      int mask;
+      stream = 3 + index * 41;
+      mask = (index < 3) ? 1 : (index < 5) ? 2 : 3;
+      default_stream(stream, mask, (index % 2 == 0) ? 120_000 : 0, (index % 3 == 0) ? 40_000 : 0);
+      streams.push_back(stream);
+      offset += 3_000 + $urandom % 4_000;
+      if (mask == 2) begin
+        offsets_b.push_back(offset);
+        streams_b.push_back(stream);
+      end else begin
+        offsets_a.push_back(offset);
+        streams_a.push_back(stream);
+      end
+    end
+    base = linear + 40_000;
+    program_port(0, 50_000, base, 10_000, offsets_a, streams_a);
+    program_port(1, 50_000, base, 10_000, offsets_b, streams_b);
+    for (int step = 0; step < 120; step++) begin
+      int burst;
+      int stream;
+      stream = streams[$urandom % streams.size()];
+      burst = 10 + $urandom % 40;
+      for (int index = 0; index < burst; index++) begin
+        int channel;
+        channel = ($urandom % 3 == 0) ? 0 : $urandom % NUM_CAN;
+        send_record(stream, channel, random_dlc(), $urandom % 2, ($urandom % 8 == 0) ? $urandom % 150_000 : 0);
+      end
+      while (used_count > 1_500) begin
+        run_clocks(100);
+      end
+      run_clocks(300 + $urandom % 1_500);
+    end
+    finish_test();
+  endtask
+
+  function automatic bit known_test(string name);
+    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random";
+  endfunction
+
+  // Each test runs in its own process
+  initial begin
+    wait (test_running);
+    if (test_name == "smoke") begin
+      test_smoke();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "enqueue_race") begin
+      test_enqueue_race();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "slot_timing") begin
+      test_slot_timing();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "replicated") begin
+      test_replicated();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "build_time") begin
+      test_build_time();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "calendar_swap") begin
+      test_calendar_swap();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "aging_expiry") begin
+      test_aging_expiry();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "drr_carry") begin
+      test_drr_carry();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "oversize") begin
+      test_oversize();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "empty_containers") begin
+      test_empty_containers();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "reset_mid") begin
+      test_reset_mid();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "restart") begin
+      test_restart();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "no_buffer") begin
+      test_no_buffer();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "tables") begin
+      test_tables();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "random") begin
+      test_random();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "random_heavy") begin
+      test_random_heavy();
+      test_running = 0;
+    end
+  end

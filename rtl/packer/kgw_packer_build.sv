@@ -1,0 +1,733 @@
+// Container builder
+
+module kgw_packer_build
+  import kgw_pkg::*;
+  import kgw_packer_pkg::*;
+(
+  input  logic                      clk,
+  input  logic                      rst_n,
+
+  // From selection
+  input  logic                      container_start,
+  input  container_info_t           container_info,
+  input  logic                      take_valid,
+  output logic                      take_ready,
+  input  record_ref_t               take_record,
+  input  logic                      selection_done,
+  input  logic [RECORD_COUNT_W-1:0] selected_count,
+  input  logic [RECORD_BYTES_W-1:0] selected_bytes,
+  output logic                      build_done,
+  output logic                      busy,
+
+  input  logic [47:0]               source_mac [NUM_PORTS],
+
+  // Sequence number
+  output logic                      frer_req_valid,
+  input  logic                      frer_req_ready,
+  output stream_t                   frer_req_stream,
+  input  logic                      frer_resp_valid,
+  input  logic [SEQ_W-1:0]          frer_resp_sequence,
+
+  // Buffer manager
+  output logic                      alloc_valid,
+  input  logic                      alloc_ready,
+  output account_t                  alloc_account,
+  input  logic                      alloc_resp_valid,
+  input  logic                      alloc_resp_ok,
+  input  cell_t                     alloc_resp_handle,
+  output logic                      write_valid,
+  input  logic                      write_ready,
+  output cell_t                     write_handle,
+  output logic [CELL_BITS-1:0]      write_data,
+  output logic                      read_valid,
+  input  logic                      read_ready,
+  output cell_t                     read_handle,
+  input  logic                      read_resp_valid,
+  input  logic [CELL_BITS-1:0]      read_resp_data,
+
+  // Copied record cells to free
+  output logic                      free_valid,
+  input  logic                      free_ready,
+  output cell_t                     free_handle,
+
+  // Handle lists and finished copies for the sender
+  output logic [NUM_PORTS-1:0]      list_push,
+  output cell_t                     list_handle,
+  output logic                      packet_valid,
+  input  logic                      packet_ready,
+  output packet_entry_t             packet_data,
+
+  // Container counters
+  output logic                      stat_valid,
+  input  logic                      stat_ready,
+  output stat_event_t               stat_event
+);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_TIME_HIGH,
+    ST_TIME_LOW,
+    ST_RECORDS,
+    ST_PAD,
+    ST_FLUSH,
+    ST_WAIT,
+    ST_CELL0,
+    ST_PACKETS,
+    ST_STATS,
+    ST_DRAIN,
+    ST_DONE
+  } stream_state_e;
+
+  localparam int unsigned READ_CREDITS = 4;
+  localparam int unsigned READ_CREDIT_W = $clog2(READ_CREDITS + 1);
+
+  stream_state_e state;
+  container_info_t info;
+  logic [SEQ_W-1:0] sequence_number;
+  logic             sequence_valid;
+  logic             frer_pending;
+  logic             selected;
+  logic [RECORD_COUNT_W-1:0] final_count;
+  logic [RECORD_BYTES_W-1:0] final_bytes;
+
+  // Allocation per copy
+  logic [NUM_PORTS-1:0]    active;
+  logic [NUM_PORTS-1:0]    failed;
+  logic [NUM_PORTS-1:0]    have_cell0;
+  cell_t                   cell0_handle [NUM_PORTS];
+  logic [CELL_INDEX_W-1:0] wanted [NUM_PORTS];
+  logic [CELL_INDEX_W-1:0] requested [NUM_PORTS];
+  logic [CELL_INDEX_W-1:0] granted [NUM_PORTS];
+  logic [NUM_PORTS-1:0]    want_more;
+  logic                    alloc_copy;
+  logic                    alloc_hold;
+  logic                    alloc_held_copy;
+  logic                    write_hold;
+  logic                    write_go;
+  logic                    writer_advance;
+  logic                    outstanding_in_ready;
+  logic                    outstanding_valid;
+  logic                    response_copy;
+  logic [NUM_PORTS-1:0]    handle_push;
+  logic [NUM_PORTS-1:0]    handle_valid;
+  logic [NUM_PORTS-1:0]    handle_pop;
+  cell_t                   handle_out [NUM_PORTS];
+
+  // Record reads
+  logic                    list_valid;
+  logic                    list_pop;
+  record_ref_t             list_record;
+  logic [1:0]              read_cell;
+  logic [1:0]              record_cell_count;
+  logic [READ_CREDIT_W-1:0]     read_credit;
+  logic                    read_fire;
+  logic                    info_in_ready;
+  logic                    info_valid;
+  // Record lengths are whole words
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RECORD_LEN_W-1:0] info_length;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    info_pop;
+  logic                    data_valid;
+  logic [CELL_BITS-1:0]    data_cell;
+  logic                    data_pop;
+  logic                    release_in_ready;
+  logic                    release_valid;
+  logic [3:0]              reads_done;
+
+  // Word stream
+  logic [FRAME_WORD_W-1:0] word_index;
+  logic [4:0]              record_word;
+  logic [4:0]              record_last_word;
+  logic                    emit;
+  logic [31:0]             emit_word;
+  logic                    cell_end;
+  logic [31:0]             cell_words [CELL_WORDS];
+  logic [CELL_BITS-1:0]    staging;
+  logic                    staging_busy;
+  logic                    writer_copy;
+  logic                    records_drained;
+  logic                    cell_ready;
+  logic                    all_written;
+  logic                    cell0_copy;
+  logic                    packet_copy;
+  logic [3:0]              stats_pending;
+  logic [CELL_BITS-1:0]    cell0_data [NUM_PORTS];
+  logic [FRAME_LEN_W-1:0]  frame_length;
+
+  assign busy = (state != ST_IDLE);
+  assign active = info.port_mask;
+
+  // Request one sequence number per container
+  assign frer_req_valid = frer_pending;
+  assign frer_req_stream = info.stream;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frer_pending <= 1'b0;
+      sequence_valid <= 1'b0;
+    end else begin
+      if (container_start) begin
+        frer_pending <= 1'b1;
+        sequence_valid <= 1'b0;
+      end else if (frer_req_ready) begin
+        frer_pending <= 1'b0;
+      end
+      if (frer_resp_valid) begin
+        sequence_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (container_start) begin
+      info <= container_info;
+    end
+    if (frer_resp_valid) begin
+      sequence_number <= frer_resp_sequence;
+    end
+    if (selection_done) begin
+      final_count <= selected_count;
+      final_bytes <= selected_bytes;
+    end
+  end
+
+  // Allocate a cell for each cell the stream starts
+  always_comb begin
+    for (int copy = 0; copy < NUM_PORTS; copy++) begin
+      want_more[copy] = active[copy] && !failed[copy] && requested[copy] != wanted[copy];
+    end
+  end
+
+  // Hold a presented request, even if its copy fails meanwhile
+  assign alloc_copy = alloc_hold ? alloc_held_copy : !want_more[0];
+  assign alloc_valid = alloc_hold || (busy && (|want_more) && outstanding_in_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_hold <= 1'b0;
+    end else begin
+      alloc_hold <= alloc_valid && !alloc_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_held_copy <= alloc_copy;
+  end
+  assign alloc_account = {1'b0, info.stream};
+
+  kgw_fifo #(
+    .WIDTH(1),
+    .DEPTH(8)
+  ) u_outstanding (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(alloc_valid && alloc_ready),
+    .in_ready(outstanding_in_ready),
+    .in_data(alloc_copy),
+    .out_valid(outstanding_valid),
+    .out_ready(alloc_resp_valid),
+    .out_data(response_copy),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    handle_push = '0;
+    list_push = '0;
+    if (alloc_resp_valid && alloc_resp_ok) begin
+      list_push[response_copy] = 1'b1;
+      handle_push[response_copy] = have_cell0[response_copy];
+    end
+  end
+
+  assign list_handle = alloc_resp_handle;
+
+  for (genvar copy = 0; copy < NUM_PORTS; copy++) begin : g_copy
+    kgw_fifo #(
+      .WIDTH(CELL_W),
+      .DEPTH(4)
+    ) u_handles (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(handle_push[copy]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      /* verilator lint_off PINCONNECTEMPTY */
+    .in_ready(),
+    /* verilator lint_on PINCONNECTEMPTY */
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data(alloc_resp_handle),
+      .out_valid(handle_valid[copy]),
+      .out_ready(handle_pop[copy]),
+      .out_data(handle_out[copy]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+      /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed <= '0;
+      have_cell0 <= '0;
+      for (int copy = 0; copy < NUM_PORTS; copy++) begin
+        wanted[copy] <= '0;
+        requested[copy] <= '0;
+        granted[copy] <= '0;
+      end
+    end else if (container_start) begin
+      failed <= '0;
+      have_cell0 <= '0;
+      for (int copy = 0; copy < NUM_PORTS; copy++) begin
+        wanted[copy] <= CELL_INDEX_W'(1);
+        requested[copy] <= '0;
+        granted[copy] <= '0;
+      end
+    end else begin
+      for (int copy = 0; copy < NUM_PORTS; copy++) begin
+        if (emit && word_index[2:0] == 3'd0 && !failed[copy]) begin
+          wanted[copy] <= wanted[copy] + 1'b1;
+        end
+        if (alloc_valid && alloc_ready && alloc_copy == 1'(copy)) begin
+          requested[copy] <= requested[copy] + 1'b1;
+        end
+        if (alloc_resp_valid && response_copy == 1'(copy)) begin
+          if (alloc_resp_ok) begin
+            granted[copy] <= granted[copy] + 1'b1;
+            have_cell0[copy] <= 1'b1;
+          end else begin
+            failed[copy] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_resp_valid && alloc_resp_ok && !have_cell0[response_copy]) begin
+      cell0_handle[response_copy] <= alloc_resp_handle;
+    end
+  end
+
+  // Queue the selected records for their reads
+  kgw_fifo #(
+    .WIDTH($bits(record_ref_t)),
+    .DEPTH(8)
+  ) u_list (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(take_valid),
+    .in_ready(take_ready),
+    .in_data(take_record),
+    .out_valid(list_valid),
+    .out_ready(list_pop),
+    .out_data(list_record),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Read each cell of the record, keeping at most four cells in flight or buffered
+  assign record_cell_count = record_cells(list_record.length);
+  assign read_valid = list_valid && read_credit != '0 && release_in_ready
+                      && (read_cell != '0 || info_in_ready);
+  assign read_fire = read_valid && read_ready;
+  assign list_pop = read_fire && (read_cell == record_cell_count - 1'b1);
+
+  always_comb begin
+    unique case (read_cell)
+      2'd0: read_handle = list_record.handle;
+      2'd1: read_handle = list_record.cell1;
+      default: read_handle = list_record.cell2;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_cell <= '0;
+      read_credit <= READ_CREDIT_W'(READ_CREDITS);
+      reads_done <= '0;
+    end else begin
+      if (read_fire) begin
+        read_cell <= list_pop ? 2'd0 : read_cell + 1'b1;
+      end
+      if (read_fire && !data_pop) begin
+        read_credit <= read_credit - 1'b1;
+      end else if (!read_fire && data_pop) begin
+        read_credit <= read_credit + 1'b1;
+      end
+      if (read_resp_valid && !(free_valid && free_ready)) begin
+        reads_done <= reads_done + 1'b1;
+      end else if (!read_resp_valid && (free_valid && free_ready)) begin
+        reads_done <= reads_done - 1'b1;
+      end
+    end
+  end
+
+  kgw_fifo #(
+    .WIDTH(RECORD_LEN_W),
+    .DEPTH(4)
+  ) u_record_info (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(read_fire && read_cell == '0),
+    .in_ready(info_in_ready),
+    .in_data(list_record.length),
+    .out_valid(info_valid),
+    .out_ready(info_pop),
+    .out_data(info_length),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  kgw_fifo #(
+    .WIDTH(CELL_W),
+    .DEPTH(8)
+  ) u_release (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(read_fire),
+    .in_ready(release_in_ready),
+    .in_data(read_handle),
+    .out_valid(release_valid),
+    .out_ready(free_valid && free_ready),
+    .out_data(free_handle),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Free a copied cell once its read has returned
+  assign free_valid = release_valid && reads_done != '0;
+
+  kgw_fifo #(
+    .WIDTH(CELL_BITS),
+    .DEPTH(READ_CREDITS)
+  ) u_cell_data (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(read_resp_valid),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .in_ready(),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .in_data(read_resp_data),
+    .out_valid(data_valid),
+    .out_ready(data_pop),
+    .out_data(data_cell),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Stream words from the container time to the last record or padding word
+  assign cell_end = (word_index[2:0] == 3'd7);
+  assign cell_ready = !(cell_end && staging_busy);
+  assign record_last_word = 5'(info_length[RECORD_LEN_W-1:2]) - 1'b1;
+  assign records_drained = selected && !take_valid && !list_valid && !info_valid && read_cell == '0;
+
+  always_comb begin
+    emit = 1'b0;
+    emit_word = '0;
+    info_pop = 1'b0;
+    data_pop = 1'b0;
+    unique case (state)
+      ST_TIME_HIGH: begin
+        emit = cell_ready;
+        emit_word = swap32(info.container_time[63:32]);
+      end
+      ST_TIME_LOW: begin
+        emit = cell_ready;
+        emit_word = swap32(info.container_time[31:0]);
+      end
+      ST_RECORDS: begin
+        emit = cell_ready && info_valid && data_valid;
+        emit_word = data_cell[32*record_word[2:0]+:32];
+        info_pop = emit && (record_word == record_last_word);
+        data_pop = emit && (record_word[2:0] == 3'd7 || record_word == record_last_word);
+      end
+      ST_PAD: begin
+        emit = cell_ready;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      selected <= 1'b0;
+    end else if (container_start) begin
+      selected <= 1'b0;
+    end else if (selection_done) begin
+      selected <= 1'b1;
+    end
+  end
+
+  // Step through the container
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      word_index <= '0;
+      record_word <= '0;
+      cell0_copy <= 1'b0;
+      packet_copy <= 1'b0;
+      stats_pending <= '0;
+    end else begin
+      if (emit) begin
+        word_index <= word_index + 1'b1;
+      end
+      if (info_pop) begin
+        record_word <= '0;
+      end else if (state == ST_RECORDS && emit) begin
+        record_word <= record_word + 1'b1;
+      end
+
+      unique case (state)
+        ST_IDLE: begin
+          if (container_start) begin
+            word_index <= FRAME_WORD_W'(CONTAINER_TIME_WORD);
+            record_word <= '0;
+            state <= ST_TIME_HIGH;
+          end
+        end
+
+        ST_TIME_HIGH: begin
+          if (emit) begin
+            state <= ST_TIME_LOW;
+          end
+        end
+
+        ST_TIME_LOW: begin
+          if (emit) begin
+            state <= ST_RECORDS;
+          end
+        end
+
+        ST_RECORDS: begin
+          if (records_drained) begin
+            state <= (word_index < FRAME_WORD_W'(MIN_FRAME_WORDS)) ? ST_PAD : ST_FLUSH;
+          end
+        end
+
+        ST_PAD: begin
+          if (emit && word_index == FRAME_WORD_W'(MIN_FRAME_WORDS - 1)) begin
+            state <= ST_FLUSH;
+          end
+        end
+
+        ST_FLUSH: begin
+          if (word_index[2:0] == 3'd0 || !staging_busy) begin
+            state <= ST_WAIT;
+          end
+        end
+
+        ST_WAIT: begin
+          if (all_written && sequence_valid) begin
+            cell0_copy <= 1'b0;
+            state <= ST_CELL0;
+          end
+        end
+
+        ST_CELL0: begin
+          if (!active[cell0_copy] || (failed[cell0_copy] && !write_hold) || write_ready) begin
+            cell0_copy <= 1'b1;
+            if (cell0_copy) begin
+              packet_copy <= 1'b0;
+              state <= ST_PACKETS;
+            end
+          end
+        end
+
+        ST_PACKETS: begin
+          if (!active[packet_copy] || packet_ready) begin
+            packet_copy <= 1'b1;
+            if (packet_copy) begin
+              stats_pending <= {failed[1], failed[0], final_count == '0, 1'b1};
+              state <= ST_STATS;
+            end
+          end
+        end
+
+        ST_STATS: begin
+          if (stats_pending == '0) begin
+            state <= ST_DRAIN;
+          end else if (stat_ready) begin
+            for (int index = 0; index < 4; index++) begin
+              if (stats_pending[index] && (stats_pending & ((4'd1 << index) - 1'b1)) == '0) begin
+                stats_pending[index] <= 1'b0;
+              end
+            end
+          end
+        end
+
+        ST_DRAIN: begin
+          if (handle_valid == '0) begin
+            state <= ST_DONE;
+          end
+        end
+
+        ST_DONE: begin
+          state <= ST_IDLE;
+        end
+
+        default: begin
+          state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign build_done = (state == ST_DONE);
+
+  // Wait for every started cell to be written and every allocation answered
+  assign all_written = !staging_busy && !outstanding_valid && (want_more == '0);
+
+  // Assemble cells
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      cell_words[word_index[2:0]] <= emit_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staging_busy <= 1'b0;
+      writer_copy <= 1'b0;
+    end else begin
+      if (emit && cell_end) begin
+        staging_busy <= 1'b1;
+        writer_copy <= 1'b0;
+      end else if (state == ST_FLUSH && word_index[2:0] != 3'd0 && !staging_busy) begin
+        staging_busy <= 1'b1;
+        writer_copy <= 1'b0;
+      end else if (staging_busy && writer_advance) begin
+        writer_copy <= 1'b1;
+        if (writer_copy) begin
+          staging_busy <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit && cell_end) begin
+      for (int word = 0; word < CELL_WORDS - 1; word++) begin
+        staging[32*word+:32] <= cell_words[word];
+      end
+      staging[32*(CELL_WORDS-1)+:32] <= emit_word;
+    end else if (state == ST_FLUSH && !staging_busy) begin
+      for (int word = 0; word < CELL_WORDS; word++) begin
+        staging[32*word+:32] <= (3'(word) < word_index[2:0]) ? cell_words[word] : '0;
+      end
+    end
+  end
+
+  // Take the handle of each written cell and drop the leftovers of a failed copy.
+  // A write already presented completes even when its copy fails meanwhile.
+  assign write_go = staging_busy && active[writer_copy] && handle_valid[writer_copy]
+                    && (!failed[writer_copy] || write_hold);
+  assign writer_advance = !active[writer_copy] || (write_go && write_ready)
+                          || (failed[writer_copy] && !write_hold);
+
+  always_comb begin
+    handle_pop = '0;
+    if (staging_busy && active[writer_copy] && handle_valid[writer_copy]
+        && ((write_go && write_ready) || (failed[writer_copy] && !write_hold))) begin
+      handle_pop[writer_copy] = 1'b1;
+    end
+    if (state == ST_DRAIN) begin
+      handle_pop = handle_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_hold <= 1'b0;
+    end else begin
+      write_hold <= write_valid && !write_ready;
+    end
+  end
+
+  // Compose the header cell of each copy
+  assign frame_length = FRAME_LEN_W'({word_index, 2'b00});
+
+  always_comb begin
+    for (int copy = 0; copy < NUM_PORTS; copy++) begin
+      logic [7:0] header [CELL_BYTES];
+      for (int index = 0; index < 6; index++) begin
+        header[index] = info.destination[8*(5-index)+:8];
+        header[6+index] = source_mac[copy][8*(5-index)+:8];
+      end
+      header[12] = ETHERTYPE_VLAN[15:8];
+      header[13] = ETHERTYPE_VLAN[7:0];
+      header[14] = {info.pcp, 1'b0, info.vid[11:8]};
+      header[15] = info.vid[7:0];
+      header[16] = ETHERTYPE_RTAG[15:8];
+      header[17] = ETHERTYPE_RTAG[7:0];
+      header[18] = 8'h00;
+      header[19] = 8'h00;
+      header[20] = sequence_number[15:8];
+      header[21] = sequence_number[7:0];
+      header[22] = ETHERTYPE_CONTAINER[15:8];
+      header[23] = ETHERTYPE_CONTAINER[7:0];
+      header[24] = CONTAINER_VERSION;
+      header[25] = 8'h00;
+      header[26] = info.stream;
+      header[27] = {1'b0, final_count};
+      header[28] = {5'd0, final_bytes[10:8]};
+      header[29] = final_bytes[7:0];
+      header[30] = 8'h00;
+      header[31] = 8'h00;
+      for (int index = 0; index < CELL_BYTES; index++) begin
+        cell0_data[copy][8*index+:8] = header[index];
+      end
+    end
+  end
+
+  // Write data cells from staging and header cells at the end
+  always_comb begin
+    write_valid = 1'b0;
+    write_handle = handle_out[writer_copy];
+    write_data = staging;
+    if (state == ST_CELL0) begin
+      write_valid = active[cell0_copy] && (!failed[cell0_copy] || write_hold);
+      write_handle = cell0_handle[cell0_copy];
+      write_data = cell0_data[cell0_copy];
+    end else begin
+      write_valid = write_go;
+    end
+  end
+
+  // Hand finished copies to the sender
+  assign packet_valid = (state == ST_PACKETS) && active[packet_copy];
+  always_comb begin
+    packet_data.port = packet_copy;
+    packet_data.abandoned = failed[packet_copy];
+    packet_data.cells = granted[packet_copy];
+    packet_data.desc = '0;
+    packet_data.desc.tc = info.tc;
+    packet_data.desc.stream = info.stream;
+    packet_data.desc.length = frame_length;
+    packet_data.desc.container_time = info.container_time[TIME_W-1:0];
+  end
+
+  // Count the container on its stream
+  always_comb begin
+    stat_valid = (state == ST_STATS) && (stats_pending != '0);
+    stat_event.set = STAT_SET_STREAM;
+    stat_event.index = info.stream;
+    stat_event.counter = STAT_CONTAINERS;
+    if (stats_pending[0]) begin
+      stat_event.counter = STAT_CONTAINERS;
+    end else if (stats_pending[1]) begin
+      stat_event.counter = STAT_EMPTY_CONTAINERS;
+    end else begin
+      stat_event.counter = STAT_COUNTER_W'(DROP_NO_BUFFER);
+    end
+  end
+
+endmodule

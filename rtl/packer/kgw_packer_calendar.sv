@@ -1,0 +1,359 @@
+// Slot calendar and lead-shifted cycle counter of one port
+
+module kgw_packer_calendar
+  import kgw_pkg::*;
+  import kgw_packer_pkg::*;
+(
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  logic                          operational,
+
+  // Time and the port cycle timer
+  input  logic [LINEAR_W-1:0]           linear_ns,
+  input  logic                          running,
+  input  logic [31:0]                   cycle_time,
+  input  logic [LINEAR_W-1:0]           base_time,
+  input  time_t                         packing_lead,
+  input  logic                          change_armed,
+  input  logic [31:0]                   next_cycle_time,
+  input  logic [LINEAR_W-1:0]           next_base_time,
+  input  logic                          restart,
+
+  // Admin bank access
+  input  logic                          admin_valid,
+  input  logic                          admin_write,
+  input  logic [CAL_INDEX_W-1:0]        admin_index,
+  input  logic [CAL_ENTRY_W-1:0]        admin_wdata,
+  output logic [CAL_ENTRY_W-1:0]        admin_rdata,
+  input  logic                          admin_length_write,
+  input  logic [CAL_LENGTH_W-1:0]       admin_length_wdata,
+  output logic [CAL_LENGTH_W-1:0]       admin_length,
+  output logic [CAL_LENGTH_W-1:0]       operating_length,
+  output logic                          operating_bank,
+  output logic                          active,
+
+  // Fired slots
+  output logic                          fire_valid,
+  input  logic                          fire_ready,
+  output slot_fire_t                    fire_data
+);
+
+  typedef enum logic [3:0] {
+    CAL_IDLE,
+    CAL_START,
+    CAL_SAMPLE,
+    CAL_POSITION,
+    CAL_DIVIDE,
+    CAL_ALIGN,
+    CAL_ALIGN_UP,
+    CAL_FETCH,
+    CAL_LOAD,
+    CAL_SUM,
+    CAL_CHECK,
+    CAL_ADVANCE,
+    CAL_NEXT_CYCLE,
+    CAL_SWAP_WAIT
+  } cal_state_e;
+
+  cal_state_e state;
+
+  logic [LINEAR_W-1:0] linear_held;
+  time_t               lead_held;
+  logic [LINEAR_W-1:0] shifted_time;
+  logic [LINEAR_W-1:0] snapshot_time;
+  logic [LINEAR_W-1:0] cycle_start;
+  logic [LINEAR_W-1:0] next_start;
+  logic [LINEAR_W-1:0] due_time;
+  logic [31:0]         own_cycle_time;
+  logic [CAL_LENGTH_W-1:0] slot_index;
+  logic [CAL_LENGTH_W-1:0] bank_length [2];
+  stream_t             due_stream;
+  time_t               due_offset;
+  logic                swap_done;
+  logic                armed;
+
+  logic                divider_start;
+  logic                divider_done;
+  logic [31:0]         remainder;
+
+  logic [1:0]                  bank_en;
+  logic [1:0]                  bank_we;
+  logic [CAL_INDEX_W-1:0]      bank_addr [2];
+  logic [CAL_ENTRY_W-1:0]      bank_rdata [2];
+  logic                        counter_read;
+  logic                        admin_read_bank;
+  logic [CAL_ENTRY_W-1:0]      slot_entry;
+
+  logic fifo_in_valid;
+  logic fifo_in_ready;
+  slot_fire_t fifo_in_data;
+
+  // Shift time by the packing lead, from registered inputs
+  always_ff @(posedge clk) begin
+    linear_held <= linear_ns;
+    lead_held <= packing_lead;
+    shifted_time <= linear_held + LINEAR_W'(lead_held);
+  end
+
+  // Treat a change as armed until this counter has swapped to it
+  assign armed = change_armed && !swap_done;
+
+  assign admin_length = bank_length[!operating_bank];
+  assign operating_length = bank_length[operating_bank];
+  assign active = (state != CAL_IDLE);
+
+  // Give the counter the operating bank and the table side the other
+  assign counter_read = (state == CAL_FETCH) && (slot_index < bank_length[operating_bank]);
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      if (1'(bank) == operating_bank) begin
+        bank_en[bank] = counter_read;
+        bank_we[bank] = 1'b0;
+        bank_addr[bank] = slot_index[CAL_INDEX_W-1:0];
+      end else begin
+        bank_en[bank] = admin_valid;
+        bank_we[bank] = admin_write;
+        bank_addr[bank] = admin_index;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    kgw_ram_sp #(
+      .DEPTH(CAL_DEPTH),
+      .WIDTH(CAL_ENTRY_W)
+    ) u_bank (
+      .clk(clk),
+      .en(bank_en[bank]),
+      .we(bank_we[bank]),
+      .addr(bank_addr[bank]),
+      .wdata(admin_wdata),
+      .rdata(bank_rdata[bank])
+    );
+  end
+
+  // Remember which bank the admin read went to
+  always_ff @(posedge clk) begin
+    if (admin_valid && !admin_write) begin
+      admin_read_bank <= !operating_bank;
+    end
+  end
+
+  assign admin_rdata = bank_rdata[admin_read_bank];
+  assign slot_entry = bank_rdata[operating_bank];
+
+  // Find the cycle position after a start or restart
+  kgw_packer_divider #(
+    .DIVIDEND_W(LINEAR_W),
+    .DIVISOR_W(32)
+  ) u_divider (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(divider_start),
+    .dividend(snapshot_time - base_time),
+    .divisor(own_cycle_time),
+    .done(divider_done),
+    .remainder(remainder)
+  );
+
+  assign divider_start = (state == CAL_POSITION) && (snapshot_time > base_time);
+
+  // Step the counter
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= CAL_IDLE;
+      operating_bank <= 1'b0;
+      bank_length[0] <= '0;
+      bank_length[1] <= '0;
+      slot_index <= '0;
+      swap_done <= 1'b0;
+    end else begin
+      if (!change_armed) begin
+        swap_done <= 1'b0;
+      end
+
+      if (admin_length_write) begin
+        bank_length[!operating_bank] <= admin_length_wdata;
+      end
+
+      if (!operational || !running || cycle_time == '0) begin
+        state <= CAL_IDLE;
+      end else if (restart) begin
+        state <= CAL_START;
+      end else begin
+        unique case (state)
+          CAL_IDLE: begin
+            state <= CAL_START;
+          end
+
+          CAL_START: begin
+            slot_index <= '0;
+            state <= CAL_SAMPLE;
+          end
+
+          CAL_SAMPLE: begin
+            state <= CAL_POSITION;
+          end
+
+          CAL_POSITION: begin
+            if (snapshot_time > base_time) begin
+              state <= CAL_DIVIDE;
+            end else begin
+              state <= CAL_FETCH;
+            end
+          end
+
+          CAL_DIVIDE: begin
+            if (divider_done) begin
+              state <= CAL_ALIGN;
+            end
+          end
+
+          CAL_ALIGN: begin
+            state <= CAL_ALIGN_UP;
+          end
+
+          CAL_ALIGN_UP: begin
+            state <= CAL_FETCH;
+          end
+
+          CAL_FETCH: begin
+            if (counter_read) begin
+              state <= CAL_LOAD;
+            end else begin
+              state <= CAL_ADVANCE;
+            end
+          end
+
+          CAL_LOAD: begin
+            state <= CAL_SUM;
+          end
+
+          CAL_SUM: begin
+            state <= CAL_CHECK;
+          end
+
+          CAL_CHECK: begin
+            if (armed && due_time >= next_base_time) begin
+              state <= CAL_SWAP_WAIT;
+            end else if (shifted_time >= due_time && fifo_in_ready) begin
+              slot_index <= slot_index + 1'b1;
+              state <= CAL_FETCH;
+            end
+          end
+
+          CAL_ADVANCE: begin
+            state <= CAL_NEXT_CYCLE;
+          end
+
+          CAL_NEXT_CYCLE: begin
+            if (armed && next_start >= next_base_time) begin
+              state <= CAL_SWAP_WAIT;
+            end else if (shifted_time >= cycle_start) begin
+              slot_index <= '0;
+              state <= CAL_FETCH;
+            end
+          end
+
+          CAL_SWAP_WAIT: begin
+            if (!armed) begin
+              state <= CAL_FETCH;
+            end else if (shifted_time >= next_base_time) begin
+              operating_bank <= !operating_bank;
+              swap_done <= 1'b1;
+              slot_index <= '0;
+              state <= CAL_FETCH;
+            end
+          end
+
+          default: begin
+            state <= CAL_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Do the cycle arithmetic, one wide add per clock
+  always_ff @(posedge clk) begin
+    unique case (state)
+      CAL_START: begin
+        own_cycle_time <= cycle_time;
+      end
+
+      // The shifted time now includes a step seen with the restart
+      CAL_SAMPLE: begin
+        snapshot_time <= shifted_time;
+      end
+
+      CAL_POSITION: begin
+        cycle_start <= base_time;
+      end
+
+      CAL_ALIGN: begin
+        cycle_start <= snapshot_time - LINEAR_W'(remainder);
+      end
+
+      CAL_ALIGN_UP: begin
+        if (remainder != '0) begin
+          cycle_start <= cycle_start + LINEAR_W'(own_cycle_time);
+        end
+      end
+
+      // Register the bank output before the wide add
+      CAL_LOAD: begin
+        due_offset <= slot_entry[TIME_W-1:0];
+        due_stream <= slot_entry[CAL_ENTRY_W-1:TIME_W];
+      end
+
+      CAL_SUM: begin
+        due_time <= cycle_start + LINEAR_W'(due_offset);
+      end
+
+      CAL_ADVANCE: begin
+        next_start <= cycle_start + LINEAR_W'(own_cycle_time);
+      end
+
+      CAL_NEXT_CYCLE: begin
+        if (!(armed && next_start >= next_base_time) && shifted_time >= cycle_start) begin
+          cycle_start <= next_start;
+        end
+      end
+
+      CAL_SWAP_WAIT: begin
+        if (armed && shifted_time >= next_base_time) begin
+          cycle_start <= next_base_time;
+          own_cycle_time <= next_cycle_time;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // Queue fired slots for the builder
+  assign fifo_in_valid = (state == CAL_CHECK) && operational && running && !restart
+                         && !(armed && due_time >= next_base_time) && (shifted_time >= due_time);
+  assign fifo_in_data.stream = due_stream;
+  assign fifo_in_data.container_time = due_time;
+
+  kgw_fifo #(
+    .WIDTH($bits(slot_fire_t)),
+    .DEPTH(4)
+  ) u_fire_fifo (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(fifo_in_valid),
+    .in_ready(fifo_in_ready),
+    .in_data(fifo_in_data),
+    .out_valid(fire_valid),
+    .out_ready(fire_ready),
+    .out_data(fire_data),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+endmodule

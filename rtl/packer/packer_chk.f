@@ -1,0 +1,1 @@
+rtl/packer/kgw_packer_chk.sv
