@@ -1,0 +1,1 @@
+rtl/can_ingress/kgw_can_ingress_chk.sv
