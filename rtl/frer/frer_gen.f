@@ -1,0 +1,1 @@
+rtl/frer/kgw_frer_gen.sv

@@ -1,0 +1,70 @@
+// FRER recovery checker
+
+module kgw_frer_chk
+  import kgw_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic running,
+  input logic [NUM_RX_CONTEXTS-1:0] context_valid,
+  input logic [NUM_RX_CONTEXTS-1:0] context_ready,
+  input logic [NUM_RX_CONTEXTS-1:0] reply_valid,
+  input logic grant_table,
+  input logic grant_csr,
+  input logic grant_walk,
+  input logic tally_push,
+  input logic tally_ready,
+  input logic pause_request,
+  input logic paused,
+  input logic frame_in_flight,
+  input logic table_req_ready,
+  input logic csr_req_ready
+);
+
+  // One admission per clock
+  a_one_admission: assert property (@(posedge clk) disable iff (!rst_n)
+      $countones({context_ready, grant_table, grant_csr, grant_walk}) <= 1);
+
+  // Nothing accepted before init and operational
+  a_ready_needs_running: assert property (@(posedge clk) disable iff (!rst_n)
+      (context_ready != '0 || table_req_ready || csr_req_ready) |-> running);
+
+  // Ready only for a waiting request
+  a_ready_needs_valid: assert property (@(posedge clk) disable iff (!rst_n) (context_ready & ~context_valid) == '0);
+
+  // Reply three clocks after acceptance, to the same context
+  for (genvar index = 0; index < NUM_RX_CONTEXTS; index++) begin : g_context
+    a_reply: assert property (@(posedge clk) disable iff (!rst_n)
+        context_valid[index] && context_ready[index] |-> ##3 reply_valid[index]);
+    a_reply_expected: assert property (@(posedge clk) disable iff (!rst_n)
+        reply_valid[index] |-> $past(context_valid[index] && context_ready[index], 3));
+  end
+
+  // Tally FIFO never overflows
+  a_tally_room: assert property (@(posedge clk) disable iff (!rst_n) tally_push |-> tally_ready);
+
+  // No frame admitted during a commit pause
+  a_pause_holds: assert property (@(posedge clk) disable iff (!rst_n) pause_request |-> context_ready == '0);
+  a_paused_idle: assert property (@(posedge clk) disable iff (!rst_n) paused |-> !frame_in_flight);
+  a_paused_bound: assert property (@(posedge clk) disable iff (!rst_n) $rose(pause_request) |-> ##[1:64] paused);
+
+endmodule
+
+bind kgw_frer kgw_frer_chk u_frer_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .running(running),
+  .context_valid(context_valid),
+  .context_ready(context_ready),
+  .reply_valid(reply_valid),
+  .grant_table(grant_table),
+  .grant_csr(grant_csr),
+  .grant_walk(grant_walk),
+  .tally_push(tally_push),
+  .tally_ready(tally_ready),
+  .pause_request(tables.pause_request),
+  .paused(tables.paused),
+  .frame_in_flight(frame_in_flight),
+  .table_req_ready(tables.req_ready),
+  .csr_req_ready(csr.req_ready)
+);
