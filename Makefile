@@ -52,6 +52,11 @@ elab:
 	if [ $$status -ne 0 ]; then echo "elab: FAILED"; else echo "elab: passed"; fi; \
 	exit $$status
 
+# Synthesize at the slow corner and fail on negative setup slack
+.PHONY: synth
+synth:
+	@$(SYNTH_RUN)
+
 # Run the drawn RTL faults of the units listed in dv/mutants/units.txt
 mutants:
 	python3 dv/mutants/run.py $(MUTANT_ARGS)
