@@ -10,3 +10,6 @@ EQUIV_CMD ?= eqcheck
 # The macro simulation models are read as trusted files so that the wrappers' macros resolve.
 ELAB_CMD = $(SYNTH_CMD) lint --top $(ELAB_TOP) --rules chip --no-latches \
 	$(addprefix --ours ,$(MACRO_MODELS)) -f $(ELAB_FILES)
+
+# Synthesis flow
+include tools/synth.mk

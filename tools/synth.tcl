@@ -1,0 +1,80 @@
+# Synthesis at the slow corner
+
+# Read the settings given by tools/synth.mk
+set settings [dict create {*}$argv]
+foreach key {top files sdc reset out libs lefs dont_use threads} {
+  if {![dict exists $settings $key]} {
+    puts "synth: setting $key is missing"
+    exit 3
+  }
+}
+set out [dict get $settings out]
+file mkdir $out
+puts "synth: top [dict get $settings top] from [dict get $settings files]"
+
+# Read the cell and macro libraries
+# The standard cells come first because the first library sets the units (ps).
+set_thread_count [dict get $settings threads]
+foreach lib [dict get $settings libs] {
+  read_liberty $lib
+}
+foreach lef [dict get $settings lefs] {
+  read_lef $lef
+}
+set_dont_use [dict get $settings dont_use]
+
+# Name the synchronous reset
+set_reset_inputs [dict get $settings reset]
+
+# Keep every register in its written polarity for the equivalence check
+set_design_rules -same_polarity
+
+# Expand a file list and the lists that it names
+proc list_sources {list_file} {
+  set sources {}
+  set channel [open $list_file r]
+  set text [read $channel]
+  close $channel
+  set words {}
+  foreach line [split $text "\n"] {
+    regsub {//.*$|#.*$} $line {} line
+    lappend words {*}$line
+  }
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-f" || $word eq "-F"} {
+      incr index
+      lappend sources {*}[list_sources [lindex $words $index]]
+    } elseif {[string match "-*" $word] || [string match "+*" $word]} {
+      error "synth: option $word in $list_file is not handled"
+    } else {
+      lappend sources $word
+    }
+  }
+  return $sources
+}
+
+# Read the design and constraints
+set sources [list_sources [dict get $settings files]]
+puts "synth: [llength $sources] source files"
+read_rtl -top [dict get $settings top] {*}$sources
+puts "synth: reading [dict get $settings sdc]"
+read_sdc [dict get $settings sdc]
+
+# Synthesize
+puts "synth: synthesizing"
+synthesize
+write_netlist $out/netlist.v
+puts "synth: netlist written to $out/netlist.v"
+
+# Write the reports
+# Reports time against the SDC clock, even where synthesis had relaxed it.
+report_worst_slack -max -digits 1 -as_given > $out/worst_slack.rpt
+report_tns -max -digits 1 -as_given > $out/tns.rpt
+report_checks -path_count 10 -format end -digits 1 -as_given > $out/endpoints.rpt
+report_checks -path_count 10 -digits 1 -as_given > $out/paths.rpt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
+report_design_area > $out/area.rpt
+report_cell_usage -flat > $out/cells.rpt
+report_results > $out/results.rpt
+puts "synth: reports written to $out"
