@@ -1,0 +1,542 @@
+Egress scheduler
+================
+
+Each Ethernet port has its own egress scheduler (``kgw_egress_sched``, with
+``PORT`` 0 for port A and 1 for port B). It queues the frames that the cell
+fabric delivers for the port in eight traffic classes, runs the port's
+IEEE 802.1Qbv gate list against linear time, and sends each frame on the
+express or the preemptable MAC client interface when its class's gate is
+open and the frame can end before the gate closes. It also drives the hold
+request toward the MAC merge sublayer, publishes the operating gate states
+for Ethernet ingress, and gives the packer the port's cycle parameters.
+
+Containers arrive on the scheduled virtual channel and host frames on the
+best-effort one. The head frame of every class has its first cell read in
+advance, so a frame starts within a few clocks of its gate opening.
+
+Ports
+-----
+
+The common unit ports come first in the usual order (``clk``, ``rst_n``,
+``operational``, ``init_done``, ``csr``, ``tables``, ``stat``,
+``time_bus``).
+
+.. list-table:: Unit ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``fabric_in``
+     - ``kgw_fabric_sink_if.consumer``
+     - Frames for the port, one flit per cell, head flit with
+       ``desc_eth_egress_t``
+   * - ``buffer``
+     - ``kgw_buf_if.client``
+     - Cell reads and frees only; allocation, write and link ports are
+       tied off
+   * - ``cycle``
+     - ``kgw_cycle_if.timer``
+     - Cycle parameters for the packer
+   * - ``tx_express_t*``
+     - out (``tready`` in)
+     - Express MAC client, 32-bit AXI4-Stream
+   * - ``tx_preempt_t*``
+     - out (``tready`` in)
+     - Preemptable MAC client, 32-bit AXI4-Stream
+   * - ``hold_request``
+     - out
+     - High holds preemptable traffic in the MAC merge sublayer
+   * - ``gate_state[7:0]``
+     - out
+     - Operating gate state of each class, bit ``t`` high when class
+       ``t`` is open
+
+.. list-table:: Cycle interface outputs
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``running``
+     - A schedule is in operation (from the first configuration change on)
+   * - ``cycle_time``, ``base_time``
+     - Operating cycle time (ns) and base time (64-bit linear ns)
+   * - ``packing_lead``
+     - ``PACKING_LEAD`` register
+   * - ``change_armed``
+     - A configuration change waits for its adjusted base time
+   * - ``next_cycle_time``, ``next_base_time``
+     - Cycle time and adjusted base time of the armed change
+   * - ``restart``
+     - One-clock pulse in the clock after a time step longer than one
+       cycle, with ``base_time`` and ``cycle_time`` already final
+
+Registers
+---------
+
+The unit answers every register request one clock after accepting it, and
+``req_ready`` is low while a response is pending. Offsets are word offsets
+inside the unit's window (0x6000 for port A, 0x7000 for port B). An offset
+that is not listed and a write to a read-only register return
+``resp_error``. A refused write changes nothing.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - ``STATUS``
+     - RO
+     - 0x1
+     - Bit 0 init done, 1 running, 2 change armed, 3 arming in progress,
+       4 restart in progress, 5 admin bank, 15:8 index of the entry in force,
+       16 bank of the entry in force
+   * - 0x01
+     - ``CYCLE_TIME``
+     - RW
+     - 1,000,000
+     - Admin cycle time in ns, 125,000 to 4,000,000; other values are
+       refused
+   * - 0x02, 0x03
+     - ``BASE_TIME_LOW``, ``BASE_TIME_HIGH``
+     - RW
+     - 0
+     - Admin base time, 64-bit linear ns
+   * - 0x04, 0x05
+     - ``ENTRY_COUNT_0``, ``ENTRY_COUNT_1``
+     - RW
+     - 0
+     - Number of entries of gate list bank 0 or 1 (0 to 256); only the
+       admin bank's count is writable
+   * - 0x06
+     - ``HOLD_ADVANCE``
+     - RW
+     - 0
+     - Admin hold advance in ns
+   * - 0x07
+     - ``RELEASE_ADVANCE``
+     - RW
+     - 0
+     - Admin release advance in ns
+   * - 0x08
+     - ``PACKING_LEAD``
+     - RW
+     - 10,000
+     - Packing lead in ns, given to the packer and used when a change is
+       armed
+   * - 0x09
+     - ``BYTE_TIME``
+     - RW
+     - 8
+     - Wire time of one byte in ns (8 at 1 Gb/s), 1 to 255
+   * - 0x0A
+     - ``TIMESTAMP_CORRECTION``
+     - RW
+     - 0
+     - Signed ns added to every egress timestamp
+   * - 0x0B
+     - ``CONFIG_CHANGE``
+     - RW
+     - 0
+     - Write bit 0 = 1 to arm a configuration change. Reads 1 from the arm
+       until the swap
+   * - 0x0C
+     - ``OPER_CYCLE_TIME``
+     - RO
+     - 1,000,000
+     - Operating cycle time
+   * - 0x0D, 0x0E
+     - ``OPER_BASE_LOW``, ``OPER_BASE_HIGH``
+     - RO
+     - 0
+     - Operating base time
+   * - 0x0F, 0x10
+     - ``NEXT_BASE_LOW``, ``NEXT_BASE_HIGH``
+     - RO
+     - 0
+     - Adjusted base time of the last armed change
+   * - 0x11
+     - ``TIMESTAMP_STATUS``
+     - RO
+     - 0
+     - Number of egress timestamps queued (0 to 8)
+   * - 0x12
+     - ``TIMESTAMP_TAG``
+     - RO
+     - 0
+     - Bits 7:0 tag of the oldest queued timestamp
+   * - 0x13, 0x14
+     - ``TIMESTAMP_LOW``, ``TIMESTAMP_HIGH``
+     - RO
+     - 0
+     - Oldest queued timestamp, 64-bit linear ns
+   * - 0x15
+     - ``TIMESTAMP_POP``
+     - WO
+     - 0
+     - Any write removes the oldest queued timestamp; reads return 0
+   * - 0x16
+     - ``TIMESTAMP_LOST``
+     - RO
+     - 0
+     - Timestamps lost because the queue was full
+   * - 0x17
+     - ``RESTART_COUNT``
+     - RO
+     - 0
+     - Schedule restarts after long time steps
+   * - 0x18
+     - ``SLOTS_IN_USE``
+     - RO
+     - 0
+     - Frame descriptor slots in use (0 to 256)
+
+The ``TIMESTAMP_TAG``, ``TIMESTAMP_LOW`` and ``TIMESTAMP_HIGH`` values are
+meaningful only while ``TIMESTAMP_STATUS`` is not zero.
+
+Tables
+------
+
+Both tables are written directly, like the packer's calendars. Gate list
+writes need no commit. Class configuration writes arrive inside a commit
+and take effect together in the clock after ``pause_request`` falls (a
+write that arrives with ``pause_request`` low takes effect two clocks after
+it is accepted). The unit raises
+``paused`` in the clock after ``pause_request`` rises, because none of its
+pipelines depend on a staged table.
+
+.. list-table:: Gate list entry (``TABLE_GATE_LIST_A`` or ``_B``,
+   index = bank x 256 + entry)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:0
+     - ``interval``
+     - Entry length in ns
+   * - 39:32
+     - ``gates``
+     - Bit ``t`` high opens class ``t``
+   * - 41:40
+     - ``operation``
+     - 0 set, 1 set and hold, 2 set and release; 3 is refused
+   * - 127:42
+     - reserved
+     - Written as zero, read as zero
+
+A gate list write is refused for an index of 512 or more, for an index in
+the operating bank, for operation 3, and while a change is armed. Reads of
+either bank are always accepted and answered three clocks or more after
+they are accepted.
+
+.. list-table:: Class configuration (``TABLE_TC_CONFIG_A`` or ``_B``,
+   index = class 0 to 7)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``quantum``
+     - 1,536
+     - Deficit round robin quantum in bytes
+   * - 27:16
+     - ``max_length``
+     - 1,522
+     - Longest frame of the class in bytes (without FCS)
+   * - 32
+     - ``express``
+     - 1 for classes 6 and 7
+     - 1 sends the class on the express interface
+   * - 33
+     - ``strict``
+     - 1 for classes 6 and 7
+     - 1 for strict priority, 0 for deficit round robin
+
+Any other table id, and an index above 7, returns ``resp_error``.
+
+Schedule
+--------
+
+A cycle of the operating schedule starts at every ``base + n x cycle_time``.
+Within a cycle that starts at ``C``, entry ``i`` starts where entry
+``i - 1`` ended (entry 0 at ``C``) and ends at ``start + interval`` or at
+``C + cycle_time``, whichever comes first. The last entry always ends at
+``C + cycle_time``, so a list that is shorter than the cycle has its last
+entry stretched, and entries that would start at or after the cycle end do
+not run. Entries of zero length are skipped. The gate states of the entry
+in force appear on ``gate_state`` in the second clock after the first clock
+whose ``linear_ns`` has reached the entry's start.
+
+Until the first configuration change takes effect, no schedule runs, every
+gate is open and ``hold_request`` is low. Once the first change is armed,
+the guard band and the hold request already look ahead to its first
+entries, as they do for every later change.
+
+Configuration change
+~~~~~~~~~~~~~~~~~~~~
+
+You write the admin bank's entries and count, then ``CYCLE_TIME``,
+``BASE_TIME_*``, ``HOLD_ADVANCE`` and ``RELEASE_ADVANCE``, then 1 to
+``CONFIG_CHANGE``. The admin bank is shown in ``STATUS`` bit 5 and is bank 0
+after reset. The arm is refused while a change is armed or being armed,
+during a restart, and when the admin bank's count is zero.
+
+The arm time ``t_arm`` is ``linear_ns`` in the clock after the clock in
+which the write to ``CONFIG_CHANGE`` is accepted. With
+``T = t_arm + PACKING_LEAD + 4,096 ns``, the adjusted base time is
+
+- ``BASE_TIME`` if ``BASE_TIME`` is at or after ``T``;
+- otherwise the first ``BASE_TIME + n x CYCLE_TIME`` at or after ``T``.
+
+The margin of 4,096 ns covers the arming itself (at most 75 clocks, or 225
+ns, with the divider free) and leaves the packer a full container build
+beyond its lead. ``change_armed`` rises and ``next_base_time`` shows the
+adjusted base time when the arming ends. From the arm until the swap, the
+admin bank's entries and count, ``CYCLE_TIME``, ``BASE_TIME_*``,
+``HOLD_ADVANCE`` and ``RELEASE_ADVANCE`` are frozen and writes to them are
+refused.
+
+At the adjusted base time the entry in force is cut and the new schedule
+starts with its entry 0. In the clock in which entry 0 appears on
+``gate_state`` (two clocks late, as every entry does), the banks change
+roles, the admin values become the operating ones, ``running`` rises (if it
+was low) and ``change_armed`` falls. Nothing of the old schedule runs after the adjusted
+base time, and nothing of the new one before it.
+
+Hold and release
+~~~~~~~~~~~~~~~~
+
+Each set-and-hold entry that starts at ``S`` raises ``hold_request`` at
+``S - HOLD_ADVANCE``, and each set-and-release entry that starts at ``S``
+lowers it at ``S - RELEASE_ADVANCE``. A set entry leaves it as it is. The
+advances are those of the schedule the entry belongs to, so the first
+entries of an armed list use the admin values. The output follows the
+latest event that is due, two clocks late in the same way as
+``gate_state``: it changes in the second clock after the first clock whose
+``linear_ns`` has reached the event time.
+
+An event comes on time as long as its entry is one of the seven entries
+after the entry in force when the event time comes. It is enough that each
+advance is shorter than the interval of the entry before the hold or
+release entry, less 16 ns. The entry that a swap cuts short is no problem,
+because the lookahead reaches past the swap into the new list.
+
+Frames
+------
+
+Intake
+~~~~~~
+
+The unit accepts one flit per clock, from the scheduled lane when that lane
+can move, otherwise from the best-effort lane. A frame joins its class's
+queue when its tail flit is accepted, so the frames of one class leave in
+the order of their tail flits. The unit keeps 256 frame descriptor slots.
+A head flit waits (``ready`` low) while no slot is free, and a head flit on
+the best-effort lane also waits while 192 slots are taken by best-effort
+frames, so host traffic cannot hold back containers.
+
+A frame whose ``length`` is above its class's ``max_length`` when its head
+flit arrives is dropped: each of its cells is freed as its flit arrives and
+one ``DROP_OVERSIZE`` event is sent.
+
+Selection
+~~~~~~~~~
+
+The class configuration decides the engine of each class. Each engine
+starts one frame at a time, and at most one frame starts per clock (express
+first). A class's head frame may start when
+
+- its class's gate is open;
+- it is a host frame (``from_host`` = 1), or ``linear_ns[31:0]`` has
+  reached its ``container_time`` (wrap-safe comparison);
+- its wire time ends before the class's gate closes (guard band below);
+- its length is within the class's current ``max_length``.
+
+Among the classes of an engine whose head frames may start, the strict
+class with the highest number goes first. When no strict class can start,
+deficit round robin runs among the others: a class whose deficit is at
+least its head frame's length may start, the classes in turn starting after
+the last one served, and the frame's length is taken from its deficit. When
+none of the waiting classes has enough deficit, each of them gets its
+quantum added. A class whose queue is empty has its deficit set to zero.
+Lengths and quanta count the frame bytes without FCS.
+
+A head frame whose length is above its class's current ``max_length`` is
+dropped at the head, whatever its gate, with one ``DROP_OVERSIZE`` event.
+This catches frames queued before a commit lowered the limit and frames
+that wait across a gate-list swap.
+
+Guard band
+~~~~~~~~~~
+
+The wire time of a frame is ``(length + 24) x BYTE_TIME`` ns: preamble (8),
+frame, FCS (4) and inter-frame gap (12). A frame is offered (first
+``tvalid``) at time ``t`` only if ``t + wire time`` is at or before the
+time the class's gate next closes. The unit finds the close in a lookahead
+of the seven entries after the entry in force. Where the gate stays open
+through all of them, it takes the end of the last as the close, which can
+hold back a frame that would have fitted. While a change is armed, the
+lookahead ends the entry in force at the adjusted base time and continues
+with entry 0 of the new list, so a gate that the new list closes is seen in
+time. After a change is armed, no frame starts for four clocks while the
+lookahead is rebuilt.
+
+Transmit
+~~~~~~~~
+
+Byte ``k`` of a frame is in beat ``k / 4`` at ``tdata[8j+7:8j]``,
+``j = k mod 4``. Every beat but the last has ``tkeep`` = 0xF, and the last
+has ``tlast`` and the valid bytes from lane 0 up. Once a frame's first word
+is offered, the words follow without a gap as long as the buffer manager
+answers each read in the third clock after its handshake, holds
+``read_ready`` low for at most two clocks in a row and takes each free
+within 24 clocks. The second cell of a frame is requested in the clock the
+frame is chosen, and later cells up to two ahead. A longer read stall can
+leave a gap inside a frame, with ``tvalid`` low between two words. A cell
+is freed after the handshake of its last word.
+
+A container whose gate opens while it waits in its class's queue is offered
+within 8 clocks of the first clock whose ``linear_ns`` has reached the gate
+opening (or its ``container_time``, if later). A container that shares a
+window with earlier ones is offered within 8 clocks of the previous
+container's last word.
+
+Egress timestamps
+~~~~~~~~~~~~~~~~~
+
+A frame with ``timestamp_request`` gets the 64-bit ``linear_ns`` of the
+clock of its first-word handshake plus ``TIMESTAMP_CORRECTION``, queued
+with its ``timestamp_tag``. The queue holds 8 entries in handshake order,
+express first when both interfaces hand over a first word in one clock. A
+timestamp that finds the queue full is lost and counted in
+``TIMESTAMP_LOST``. Reading the queue and adding to it in the same clock
+are both applied.
+
+Time steps
+----------
+
+A step arrives as ``time_bus.step_valid`` with ``step_offset``, in the clock
+in which ``linear_ns`` first shows the stepped time. The unit measures the
+step in that clock, and no entry advances and no frame starts in it.
+
+- A forward step no longer than the cycle time skips the entries that are
+  now over. Their hold and release events take effect in order, and the
+  outputs show the entry in force once the walk has caught up (at most 3
+  clocks per skipped entry).
+- A backward step no longer than the cycle time lengthens the entry in
+  force, which now ends at its original end time. Events that already
+  happened are not repeated.
+- A step longer than the cycle time of the operating schedule (or of the
+  armed one, before the first change) restarts the schedule. The cycle in
+  force is found again as ``base + n x cycle_time`` in the new time with the
+  restoring divider and the gate list restarts there. ``cycle.restart``
+  pulses in the clock after ``step_valid`` and ``RESTART_COUNT`` counts it.
+  If an armed change's adjusted base time is at or before the new time, the
+  change takes effect at once, so ``base_time`` and ``cycle_time`` already
+  hold their new values in the clock of the pulse. During the restart ``gate_state`` and ``hold_request`` keep
+  their values and no frame starts. The restart takes about 70 clocks, and
+  longer when a change is being armed at the same time, because the two
+  share the divider.
+
+Statistics
+----------
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Event
+     - Counter id
+     - Counter set and index
+   * - Container dropped as oversize (entry or head)
+     - 19 (``DROP_OVERSIZE``)
+     - Stream set, the frame's ``stream``
+   * - Host frame dropped as oversize (entry or head)
+     - 19 (``DROP_OVERSIZE``)
+     - Port set, ``PORT``
+   * - Frame started on either interface
+     - 33 (``STAT_FRAMES_OUT``)
+     - Port set, ``PORT``
+
+Events wait while the statistics unit holds ``ready`` low. Frame starts
+wait only when four events are already waiting.
+
+Reset and init
+--------------
+
+``rst_n`` resets every control register, the class configuration and the
+entry counts, so a schedule must be written and armed again after a reset.
+Gate list contents are not reset. ``init_done`` rises one clock after reset
+because the descriptor slots are handed out fresh before any is reused.
+Until ``operational`` is high, ``fabric_in.ready``, ``csr.req_ready`` and
+``tables.req_ready`` are low, and both transmit interfaces are idle. A reset
+in the middle of a frame drops ``tvalid`` without ``tlast``, and the MAC
+must discard the partial frame. A register or table request in the first
+clock after ``operational`` rises is accepted.
+
+Limits
+------
+
+- Cycle time 125 us to 4 ms. The adjusted base time must lie within about
+  one second of the current time for the lookahead to cut at it; a base
+  time further ahead is cut once it comes within 1.07 s.
+- A backward step to more than 1 s before the operating base time is not
+  supported.
+- A step that arrives while a change is being armed (75 clocks) can leave
+  the adjusted base time closer than the margin.
+- Entries shorter than about 10 ns per entry on average cannot be walked in
+  real time, and the gate states of such entries may be shown late.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/egress_sched``) checks the unit against a
+model written from this chapter. The results below are from the tests and
+seeds listed in its ``tests.txt``, run with the simulator as the unit test
+runner does.
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+     - Measured
+     - Test
+   * - First container of a window, clocks after the gate opens
+     - 8
+     - 3
+     - ``eight_clock``
+   * - Container sharing a window, clocks after the previous last word
+     - 8
+     - 2
+     - ``eight_clock``
+   * - ``hold_request`` against the model, every clock
+     - exact
+     - exact on every clock checked
+     - ``hold``, ``past_base``, ``swap_close``
+   * - Byte shares of classes with quanta 500, 1,000 and 2,000
+     - 1 : 2 : 4
+     - within 5 %
+     - ``dwrr``
+   * - Gaps inside frames with read stalls of up to 2 clocks
+     - none
+     - none
+     - every test but ``read_stall``
+   * - ``gate_state`` and ``hold_request`` with 256 entries of 300 to 500 ns
+     - exact
+     - exact on every clock checked
+     - ``long_list``
+
+The model also checks, for every frame, its bytes, its class order, its
+engine, its gate, its guard band and its container time, and that no class
+ranking above it had a frame ready when it started. It checks every cell
+read and free against the cells the unit owns, and at the end of each test
+that every cell came back, every drop was counted and every timestamp
+matches. No make target measures this unit's coverage yet, and formal
+proofs and a top-level run have not been done for it.

@@ -1,0 +1,904 @@
+// Tests
+
+  // Reset the unit and every model, then wait for the end of init
+  task automatic reset_all();
+    rst_n = 1'b0;
+    csr.req_valid = 1'b0;
+    csr.req_write = 1'b0;
+    csr.req_addr = '0;
+    csr.req_wdata = '0;
+    tables.req_valid = 1'b0;
+    tables.req_write = 1'b0;
+    tables.req_table = TABLE_GATE_LIST_A;
+    tables.req_index = '0;
+    tables.req_data = '0;
+    tables.pause_request = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    frames.delete();
+    frame_requests.delete();
+    lane_queue[0].delete();
+    lane_queue[1].delete();
+    for (int tc = 0; tc < 8; tc++) begin
+      tc_sent_order[tc][0].delete();
+      tc_sent_order[tc][1].delete();
+      tc_max_length[tc] = 1522;
+      tc_express[tc] = tc >= 6;
+      tc_strict[tc] = tc >= 6;
+      tc_quantum[tc] = 1536;
+    end
+    eras.delete();
+    bank_count[0] = 0;
+    bank_count[1] = 0;
+    admin_bank_model = 0;
+    admin_cycle_model = 1_000_000;
+    admin_base_model = 0;
+    admin_hold_model = 0;
+    admin_release_model = 0;
+    lead_model = 10_000;
+    byte_time_model = 8;
+    timestamp_correction_model = 0;
+    override_valid = 1'b0;
+    model_hold_level = 1'b0;
+    timestamp_expect.delete();
+    stat_count.delete();
+    frames_out = 0;
+    express_frames = 0;
+    preempt_frames = 0;
+    reset_pool();
+    rst_n = 1'b1;
+    while (!operational) begin
+      if (csr.req_ready || tables.req_ready || fabric_in.ready != '0) begin
+        fail("a port accepts before the unit is operational");
+      end
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // Write a gate list into the admin bank
+  task automatic write_bank(input gate_entry_t entries[$]);
+    int bank;
+    bank = admin_bank_model;
+    for (int index = 0; index < entries.size(); index++) begin
+      logic [127:0] data;
+      data = '0;
+      data[31:0] = entries[index].interval;
+      data[39:32] = entries[index].gates;
+      data[41:40] = entries[index].op;
+      table_write(GATE_TABLE, bank * 256 + index, data);
+      bank_model[bank][index] = entries[index];
+    end
+    csr_write(REG_ENTRY_COUNT_0 + 10'(bank), 32'(entries.size()));
+    bank_count[bank] = entries.size();
+  endtask
+
+  function automatic gate_entry_t entry(int unsigned interval, logic [7:0] gates, gate_op_e op);
+    gate_entry_t value;
+    value.interval = interval;
+    value.gates = gates;
+    value.op = op;
+    return value;
+  endfunction
+
+  // Program the admin schedule, arm it and check the adjusted base time
+  task automatic arm_schedule(input gate_entry_t entries[$], input longint cycle_time, input longint base,
+                              input longint hold_advance = 0, input longint release_advance = 0);
+    era_t era;
+    longint arm_time;
+    longint expected;
+    logic [31:0] low;
+    logic [31:0] high;
+    write_bank(entries);
+    csr_write(REG_CYCLE_TIME, 32'(cycle_time));
+    csr_write(REG_BASE_TIME_LOW, base[31:0]);
+    csr_write(REG_BASE_TIME_HIGH, base[63:32]);
+    csr_write(REG_HOLD_ADVANCE, 32'(hold_advance));
+    csr_write(REG_RELEASE_ADVANCE, 32'(release_advance));
+    csr_write(REG_CONFIG_CHANGE, 32'd1);
+    arm_time = csr_accept_time + INCREMENT_NS;
+    last_arm_time = arm_time;
+    expected = adjusted_base(arm_time, base, cycle_time, lead_model);
+    while (!cycle.change_armed) begin
+      @(posedge clk);
+      #1;
+    end
+    if (longint'(cycle.next_base_time) != expected) begin
+      fail($sformatf("adjusted base time %0d, model %0d (armed at %0d, base %0d)", cycle.next_base_time, expected, arm_time, base));
+    end
+    csr_read(REG_NEXT_BASE_LOW, low);
+    csr_read(REG_NEXT_BASE_HIGH, high);
+    if ({high, low} != 64'(expected)) begin
+      fail("NEXT_BASE_TIME registers disagree with the model");
+    end
+    if (cycle.next_cycle_time != 32'(cycle_time)) begin
+      fail("next_cycle_time wrong");
+    end
+    era.start = expected;
+    era.cycle_time = cycle_time;
+    era.count = entries.size();
+    era.hold_advance = hold_advance;
+    era.release_advance = release_advance;
+    for (int index = 0; index < entries.size(); index++) begin
+      era.entries[index] = entries[index];
+    end
+    eras.push_back(era);
+    admin_bank_model = 1 - admin_bank_model;
+  endtask
+
+  task automatic wait_time(input longint target);
+    while (longint'(time_bus.linear_ns) < target) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic wait_clocks(input int clocks);
+    repeat (clocks) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic wait_swap();
+    wait_time(eras[eras.size()-1].start + 10);
+    wait_clocks(4);
+    if (!cycle.running || cycle.change_armed) begin
+      fail("schedule did not swap at its adjusted base time");
+    end
+    if (longint'(cycle.base_time) != eras[eras.size()-1].start) begin
+      fail($sformatf("operating base %0d, expected %0d", cycle.base_time, eras[eras.size()-1].start));
+    end
+  endtask
+
+  function automatic bit frame_done(int id);
+    if (!frames[id].accepted) begin
+      return 1'b0;
+    end
+    if (frames[id].sent) begin
+      return 1'b1;
+    end
+    return frames[id].oversize_at_entry || frames[id].length > tc_max_length[frames[id].tc];
+  endfunction
+
+  // Wait for every frame to leave or be dropped and every cell to come back
+  task automatic drain(input int limit = 400000);
+    int clocks;
+    bit done;
+    clocks = 0;
+    do begin
+      wait_clocks(50);
+      clocks += 50;
+      done = frame_requests.size() == 0 && lane_queue[0].size() == 0 && lane_queue[1].size() == 0
+        && free_pool.size() == NUM_CELLS;
+      foreach (frames[id]) begin
+        if (!frame_done(id)) begin
+          done = 1'b0;
+        end
+      end
+    end while (!done && clocks < limit);
+    if (!done) begin
+      int pending;
+      pending = 0;
+      foreach (frames[id]) begin
+        if (!frame_done(id)) begin
+          pending++;
+        end
+      end
+      fail($sformatf("not drained after %0d clocks: %0d frames pending, %0d cells held", clocks, pending,
+                     NUM_CELLS - free_pool.size()));
+    end
+  endtask
+
+  // Accounting at the end of a test
+  task automatic final_checks();
+    int dropped;
+    int sent;
+    logic [31:0] value;
+    wait_clocks(20);
+    dropped = 0;
+    sent = 0;
+    foreach (frames[id]) begin
+      if (frames[id].sent) begin
+        sent++;
+      end else begin
+        dropped++;
+      end
+    end
+    $display("frames: %0d sent (%0d express, %0d preemptable), %0d dropped", sent, express_frames, preempt_frames, dropped);
+    if (stat_total(int'(DROP_OVERSIZE)) != dropped) begin
+      fail($sformatf("%0d oversize drops counted, %0d frames dropped", stat_total(int'(DROP_OVERSIZE)), dropped));
+    end
+    if (stat_total(int'(STAT_FRAMES_OUT)) != sent) begin
+      fail($sformatf("%0d frames out counted, %0d frames sent", stat_total(int'(STAT_FRAMES_OUT)), sent));
+    end
+    if (free_pool.size() != NUM_CELLS) begin
+      fail($sformatf("%0d cells not freed", NUM_CELLS - free_pool.size()));
+    end
+    csr_read(REG_SLOTS_IN_USE, value);
+    if (value != 0) begin
+      fail($sformatf("%0d descriptor slots still in use", value));
+    end
+    check_timestamps();
+  endtask
+
+  task automatic check_timestamps();
+    logic [31:0] count;
+    logic [31:0] lost;
+    csr_read(REG_TIMESTAMP_LOST, lost);
+    if (int'(lost) != ((timestamp_expect.size() > 8) ? timestamp_expect.size() - 8 : 0)) begin
+      fail($sformatf("%0d timestamps counted lost, %0d captured with room for 8", lost, timestamp_expect.size()));
+    end
+    csr_read(REG_TIMESTAMP_STATUS, count);
+    if (int'(count) != ((timestamp_expect.size() > 8) ? 8 : timestamp_expect.size())) begin
+      fail($sformatf("%0d timestamps queued, %0d expected", count, timestamp_expect.size()));
+    end
+    for (int index = 0; index < int'(count) && index < timestamp_expect.size(); index++) begin
+      logic [31:0] tag;
+      logic [31:0] low;
+      logic [31:0] high;
+      csr_read(REG_TIMESTAMP_TAG, tag);
+      csr_read(REG_TIMESTAMP_LOW, low);
+      csr_read(REG_TIMESTAMP_HIGH, high);
+      csr_write(REG_TIMESTAMP_POP, 32'd1);
+      if (tag[7:0] != timestamp_expect[index].tag || {high, low} != 64'(timestamp_expect[index].time_ns)) begin
+        fail($sformatf("timestamp %0d: tag %0d time %0d, expected tag %0d time %0d", index, tag[7:0], {high, low},
+                       timestamp_expect[index].tag, timestamp_expect[index].time_ns));
+      end
+    end
+  endtask
+
+  function automatic int random_length();
+    unique case ($urandom_range(0, 3))
+      0: return 60;
+      1: return $urandom_range(61, 200);
+      2: return $urandom_range(201, 1000);
+      default: return $urandom_range(1001, 1522);
+    endcase
+  endfunction
+
+  // Two express windows with hold and release, shared classes between them
+  function automatic void standard_list(ref gate_entry_t entries[$]);
+    entries.delete();
+    entries.push_back(entry(12_000, 8'h80, GATE_OP_SET_HOLD));
+    entries.push_back(entry(38_000, 8'h7F, GATE_OP_SET_RELEASE));
+    entries.push_back(entry(15_000, 8'h80, GATE_OP_SET_HOLD));
+    entries.push_back(entry(60_000, 8'h3F, GATE_OP_SET_RELEASE));
+  endfunction
+
+  // Mixed traffic on a running schedule
+  task automatic test_random();
+    gate_entry_t entries[$];
+    longint start;
+    standard_list(entries);
+    mac_mode[0] = $urandom_range(0, 2);
+    mac_mode[1] = $urandom_range(0, 2);
+    timestamp_correction_model = -40;
+    csr_write(REG_TIMESTAMP_CORRECTION, 32'(timestamp_correction_model));
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    start = eras[0].start;
+    for (int cycle_index = 1; cycle_index <= 5; cycle_index++) begin
+      longint cycle_start;
+      cycle_start = start + cycle_index * 125_000;
+      for (int burst = 0; burst < 12; burst++) begin
+        int tc;
+        tc = $urandom_range(0, 6);
+        void'(make_frame(tc, random_length(), 1'b1, 0, $urandom_range(0, 7) == 0));
+      end
+      wait_time(cycle_start - 6_000);
+      for (int window = 0; window < 2; window++) begin
+        longint open_time;
+        int count;
+        open_time = cycle_start + ((window == 0) ? 0 : 50_000);
+        count = $urandom_range(1, 3);
+        for (int index = 0; index < count; index++) begin
+          void'(make_frame(7, $urandom_range(60, 300), 1'b0, open_time, $urandom_range(0, 3) == 0, 8'($urandom_range(0, 255))));
+        end
+        if (window == 0) begin
+          wait_time(cycle_start + 44_000);
+        end
+      end
+      $display("cycle %0d: %0d frames out", cycle_index, frames_out);
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // First container of a window, a shared window, and a slot below the lead
+  task automatic test_eight_clock();
+    gate_entry_t entries[$];
+    longint start;
+    int worst_first;
+    int worst_shared;
+    mac_mode[0] = 0;
+    mac_mode[1] = 1;
+    byte_time_model = 16;
+    csr_write(REG_BYTE_TIME, 32'(byte_time_model));
+    entries.push_back(entry(20_000, 8'h80, GATE_OP_SET));
+    entries.push_back(entry(30_000, 8'h3F, GATE_OP_SET));
+    entries.push_back(entry(20_000, 8'h80, GATE_OP_SET));
+    entries.push_back(entry(55_000, 8'h3F, GATE_OP_SET));
+    arm_schedule(entries, 125_000, 0);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    start = eras[0].start;
+    worst_first = 0;
+    worst_shared = 0;
+    for (int cycle_index = 1; cycle_index <= 4; cycle_index++) begin
+      longint cycle_start;
+      int window_frames[$];
+      cycle_start = start + cycle_index * 125_000;
+      for (int burst = 0; burst < 8; burst++) begin
+        void'(make_frame($urandom_range(0, 5), random_length(), 1'b1, 0));
+      end
+      // Window at offset 0: three containers built a lead ahead
+      wait_time(cycle_start - 8_000);
+      window_frames.delete();
+      for (int index = 0; index < 3; index++) begin
+        window_frames.push_back(make_frame(7, $urandom_range(60, 400), 1'b0, cycle_start, 1'b0, 8'(index)));
+      end
+      wait_time(cycle_start + 15_000);
+      check_window(window_frames, cycle_start, worst_first, worst_shared);
+      // Window at offset 50 us: one container arriving 1 us before it opens
+      wait_time(cycle_start + 49_000);
+      window_frames.delete();
+      window_frames.push_back(make_frame(7, 1000, 1'b0, cycle_start + 50_000, 1'b0, 8'd9));
+      window_frames.push_back(make_frame(7, 60, 1'b0, cycle_start + 50_000, 1'b0, 8'd10));
+      wait_time(cycle_start + 65_000);
+      check_window(window_frames, cycle_start + 50_000, worst_first, worst_shared);
+    end
+    $display("eight-clock rule: first container after %0d clocks, shared window after %0d clocks", worst_first, worst_shared);
+    drain();
+    final_checks();
+  endtask
+
+  task automatic check_window(input int window_frames[$], input longint open_time, inout int worst_first, inout int worst_shared);
+    for (int index = 0; index < window_frames.size(); index++) begin
+      int id;
+      longint clocks;
+      id = window_frames[index];
+      if (!frames[id].sent) begin
+        fail($sformatf("container %0d of the window at %0d not sent", id, open_time));
+        continue;
+      end
+      if (index == 0) begin
+        clocks = (frames[id].offered_time - open_time) / INCREMENT_NS;
+        if (clocks > worst_first) begin
+          worst_first = int'(clocks);
+        end
+      end else begin
+        clocks = frames[id].offered_clock - frames[window_frames[index-1]].last_clock;
+        if (clocks > worst_shared) begin
+          worst_shared = int'(clocks);
+        end
+      end
+      if (clocks > 8) begin
+        fail($sformatf("container %0d offered %0d clocks after %s", id, clocks, (index == 0) ? "its gate opened" : "the previous container"));
+      end
+    end
+  endtask
+
+  // A swap whose new list closes the express gate at its base time and starts with set-and-hold
+  task automatic test_swap_close();
+    gate_entry_t entries[$];
+    longint swap_time;
+    int late_frame;
+    int short_frame;
+    mac_mode[0] = 0;
+    mac_mode[1] = 0;
+    entries.push_back(entry(125_000, 8'hFF, GATE_OP_SET));
+    arm_schedule(entries, 125_000, 0, 3_000, 1_000);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    entries.delete();
+    entries.push_back(entry(20_000, 8'h3F, GATE_OP_SET_HOLD));
+    entries.push_back(entry(105_000, 8'hFF, GATE_OP_SET_RELEASE));
+    arm_schedule(entries, 125_000, eras[0].start + 3 * 125_000, 3_000, 1_000);
+    swap_time = eras[1].start;
+    $display("swap armed for %0d", swap_time);
+    wait_time(swap_time - 4_000);
+    late_frame = make_frame(7, 1000, 1'b0, swap_time - 4_000, 1'b0, 8'd1);
+    wait_time(swap_time - 2_500);
+    short_frame = make_frame(6, 60, 1'b1, 0);
+    wait_time(swap_time + 500);
+    if (frames[late_frame].sent && frames[late_frame].offered_time < swap_time) begin
+      fail("a container that ends after the swap started before it");
+    end
+    if (!frames[short_frame].sent) begin
+      fail("a short express frame that fits before the swap was held back");
+    end
+    if (!hold_request) begin
+      fail("hold not raised for the new list's first entry");
+    end
+    wait_time(swap_time + 25_000);
+    if (!frames[late_frame].sent) begin
+      fail("held container not sent once its gate reopened");
+    end else begin
+      $display("container offered at %0d, %0d ns after the swap", frames[late_frame].offered_time, frames[late_frame].offered_time - swap_time);
+    end
+    if (hold_rises != 1) begin
+      fail($sformatf("%0d hold rises, expected 1", hold_rises));
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // Arm past base times at several phases of the cycle, including within the lead of a boundary
+  task automatic test_past_base();
+    gate_entry_t entries[$];
+    longint phases[$];
+    standard_list(entries);
+    lead_model = 12_000;
+    csr_write(REG_PACKING_LEAD, 32'(lead_model));
+    if (cycle.packing_lead != time_t'(lead_model)) begin
+      fail("packing lead not passed to the packer");
+    end
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    phases = '{0, 1_000, 60_000, 125_000 - 12_000 - 4_096 - 200, 125_000 - 12_000 - 4_096 + 100, 125_000 - 7_000,
+               125_000 - 1_000, 124_990};
+    foreach (phases[index]) begin
+      longint now_value;
+      longint target;
+      longint cycle_time;
+      cycle_time = (index % 2 == 0) ? 125_000 : 250_000;
+      now_value = longint'(time_bus.linear_ns);
+      target = now_value - (now_value % 125_000) + 125_000 + phases[index];
+      wait_time(target);
+      void'(make_frame(7, 100, 1'b0, longint'(time_bus.linear_ns)));
+      void'(make_frame(2, 400, 1'b1, 0));
+      arm_schedule(entries, cycle_time, 17 + 125_000 * (index + 1), 2_000, 500);
+      if (eras[eras.size()-1].start - last_arm_time < lead_model + CHANGE_MARGIN_NS) begin
+        fail("adjusted base time closer than the lead and margin");
+      end
+      $display("phase %0d: armed at %0d (%0d into the cycle), adjusted base %0d", phases[index], last_arm_time,
+               (last_arm_time - eras[0].start) % 125_000, eras[eras.size()-1].start);
+      wait_swap();
+      check_operating(eras[eras.size()-1]);
+      wait_time(longint'(time_bus.linear_ns) + 2 * cycle_time);
+    end
+    $display("%0d gate checks", gate_checks);
+    drain();
+    final_checks();
+  endtask
+
+  task automatic check_operating(input era_t era);
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] cycle_value;
+    csr_read(REG_OPER_BASE_LOW, low);
+    csr_read(REG_OPER_BASE_HIGH, high);
+    csr_read(REG_OPER_CYCLE_TIME, cycle_value);
+    if ({high, low} != 64'(era.start) || cycle_value != 32'(era.cycle_time)) begin
+      fail($sformatf("operating base %0d cycle %0d, expected %0d and %0d", {high, low}, cycle_value, era.start, era.cycle_time));
+    end
+  endtask
+
+  // Steps while the first schedule is armed, and a step back to before the operating base time
+  task automatic test_step_armed();
+    gate_entry_t entries[$];
+    longint base;
+    standard_list(entries);
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    base = longint'(time_bus.linear_ns) + 1_000_000;
+    arm_schedule(entries, 125_000, base, 2_000, 500);
+    wait_clocks(500);
+    apply_step(-300_000);
+    wait_clocks(2000);
+    if (restart_pulses != 1 || cycle.running || !cycle.change_armed) begin
+      fail("a long step with the first change armed did not restart, or started the schedule");
+    end
+    wait_swap();
+    wait_time(eras[0].start + 10_000);
+    apply_step(-200_000);
+    wait_clocks(2000);
+    if (restart_pulses != 2) begin
+      fail("a step back to before the base time did not restart");
+    end
+    wait_time(eras[0].start + 3 * 125_000);
+    entries.delete();
+    entries.push_back(entry(40_000, 8'h0F, GATE_OP_SET));
+    entries.push_back(entry(85_000, 8'hF0, GATE_OP_SET));
+    base = longint'(time_bus.linear_ns) + 600_000;
+    arm_schedule(entries, 125_000, base);
+    apply_step(900_000);
+    wait_clocks(4);
+    if (restart_pulses != 3 || cycle.change_armed || longint'(cycle.base_time) != eras[1].start) begin
+      fail("a long step past an armed base time did not take the change at once");
+    end
+    check_operating(eras[1]);
+    for (int index = 0; index < 16; index++) begin
+      void'(make_frame($urandom_range(0, 7), random_length(), 1'b1, 0));
+    end
+    wait_time(longint'(time_bus.linear_ns) + 3 * 125_000);
+    $display("%0d gate checks, %0d restarts", gate_checks, restart_pulses);
+    drain();
+    final_checks();
+  endtask
+
+  // Hold rises exactly the hold advance before every set-and-hold entry
+  task automatic test_hold();
+    gate_entry_t entries[$];
+    int cycles;
+    entries.push_back(entry(10_000, 8'h80, GATE_OP_SET_HOLD));
+    entries.push_back(entry(5_000, 8'h81, GATE_OP_SET));
+    entries.push_back(entry(30_000, 8'h7F, GATE_OP_SET_RELEASE));
+    entries.push_back(entry(6_000, 8'hC0, GATE_OP_SET_HOLD));
+    entries.push_back(entry(74_000, 8'h3F, GATE_OP_SET_RELEASE));
+    arm_schedule(entries, 125_000, 0, 4_321, 777);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    cycles = 6;
+    wait_time(longint'(time_bus.linear_ns) + cycles * 125_000);
+    $display("%0d hold rises, %0d falls, %0d gate checks", hold_rises, hold_falls, gate_checks);
+    if (hold_rises < 2 * cycles - 1) begin
+      fail($sformatf("only %0d hold rises in %0d cycles", hold_rises, cycles));
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // Oversize frames: dropped at entry, and at the head once the class maximum falls
+  task automatic test_oversize();
+    gate_entry_t entries[$];
+    mac_mode[0] = 0;
+    mac_mode[1] = 0;
+    set_class(3, 1'b0, 1'b0, 200, 1536);
+    for (int index = 0; index < 10; index++) begin
+      void'(make_frame(3, (index % 2 == 0) ? 300 : 150, 1'b1, 0));
+    end
+    void'(make_frame(7, 1200, 1'b0, 0));
+    wait_clocks(3000);
+    entries.push_back(entry(125_000, 8'hF7, GATE_OP_SET));
+    arm_schedule(entries, 125_000, 0);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    for (int index = 0; index < 6; index++) begin
+      void'(make_frame(3, 120 + index * 10, 1'b1, 0));
+    end
+    wait_clocks(2000);
+    set_class(3, 1'b0, 1'b0, 140, 1536);
+    set_class(7, 1'b1, 1'b1, 1000, 1536);
+    entries.delete();
+    entries.push_back(entry(125_000, 8'hFF, GATE_OP_SET));
+    arm_schedule(entries, 125_000, 0);
+    wait_swap();
+    drain();
+    final_checks();
+    if (stat_total(int'(DROP_OVERSIZE)) < 8) begin
+      fail("too few oversize drops");
+    end
+  endtask
+
+  // A container waits for its container time even with its gate open
+  task automatic test_container_time();
+    longint due;
+    mac_mode[0] = 0;
+    mac_mode[1] = 0;
+    due = 0;
+    for (int index = 0; index < 20; index++) begin
+      // Containers of one class arrive in container time order, as the packer builds them
+      if (due < longint'(time_bus.linear_ns)) begin
+        due = longint'(time_bus.linear_ns);
+      end
+      due = due + longint'($urandom_range(500, 30_000));
+      void'(make_frame(7, $urandom_range(60, 500), 1'b0, due, 1'b1, 8'(index)));
+      void'(make_frame(1, random_length(), 1'b1, 0));
+      wait_clocks($urandom_range(100, 3000));
+    end
+    drain();
+    foreach (frames[id]) begin
+      if (!frames[id].from_host && frames[id].offered_time - frames[id].container_time > 8 * INCREMENT_NS) begin
+        fail($sformatf("container %0d offered %0d ns after its time", id, frames[id].offered_time - frames[id].container_time));
+      end
+    end
+    final_checks();
+  endtask
+
+  // Steps longer than one cycle restart the schedule
+  task automatic test_step_large();
+    gate_entry_t entries[$];
+    logic [31:0] restarts;
+    standard_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    wait_time(longint'(time_bus.linear_ns) + 140_000);
+    apply_step(3 * 125_000 + 17_000);
+    wait_clocks(2000);
+    if (restart_pulses != 1) begin
+      fail($sformatf("%0d restart pulses after a forward step of three cycles", restart_pulses));
+    end
+    wait_time(longint'(time_bus.linear_ns) + 200_000);
+    apply_step(-(2 * 125_000 + 61_000));
+    wait_clocks(2000);
+    if (restart_pulses != 2) begin
+      fail($sformatf("%0d restart pulses after a backward step of two cycles", restart_pulses));
+    end
+    for (int index = 0; index < 10; index++) begin
+      void'(make_frame($urandom_range(0, 6), random_length(), 1'b1, 0));
+    end
+    wait_time(longint'(time_bus.linear_ns) + 200_000);
+    apply_step(50_000);
+    wait_clocks(2000);
+    if (restart_pulses != 2) begin
+      fail("a step shorter than a cycle restarted the schedule");
+    end
+    wait_time(longint'(time_bus.linear_ns) + 150_000);
+    csr_read(REG_RESTART_COUNT, restarts);
+    if (restarts != 2) begin
+      fail($sformatf("restart count %0d", restarts));
+    end
+    $display("%0d gate checks, %0d restarts", gate_checks, restarts);
+    drain();
+    final_checks();
+  endtask
+
+  // A backward step inside a cycle only lengthens the current entry
+  task automatic test_step_backward();
+    gate_entry_t entries[$];
+    int rises_before;
+    standard_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    wait_time(eras[0].start + 2 * 125_000 + 50_000 + 1_000);
+    rises_before = hold_rises;
+    hold_check_enable = 1'b0;
+    apply_step(-3_000);
+    settle_count = 4;
+    wait_time(eras[0].start + 2 * 125_000 + 64_000);
+    if (hold_rises != rises_before || !hold_request) begin
+      fail("hold request moved after a short backward step");
+    end
+    wait_time(eras[0].start + 2 * 125_000 + 66_000);
+    hold_check_enable = 1'b1;
+    wait_time(eras[0].start + 2 * 125_000 + 90_000);
+    wait_time(longint'(time_bus.linear_ns) + 2 * 125_000);
+    if (restart_pulses != 0) begin
+      fail("a short backward step restarted the schedule");
+    end
+    $display("%0d gate checks", gate_checks);
+    drain();
+    final_checks();
+  endtask
+
+  // Byte shares of three shared classes follow their quanta
+  task automatic test_dwrr();
+    int sent_bytes[3];
+    int backlog[3];
+    longint measure_start;
+    mac_mode[0] = 0;
+    mac_mode[1] = 0;
+    source_gap_percent = 0;
+    set_class(0, 1'b0, 1'b0, 1522, 500);
+    set_class(1, 1'b0, 1'b0, 1522, 1000);
+    set_class(2, 1'b0, 1'b0, 1522, 2000);
+    sent_bytes = '{0, 0, 0};
+    measure_start = cycle_number + 3000;
+    // Keep every class backlogged, within the cell pool
+    for (int round = 0; round < 400; round++) begin
+      backlog = '{0, 0, 0};
+      foreach (frames[id]) begin
+        if (!frames[id].sent) begin
+          backlog[frames[id].tc]++;
+        end
+      end
+      for (int tc = 0; tc < 3; tc++) begin
+        while (backlog[tc] < 12) begin
+          void'(make_frame(tc, $urandom_range(60, 1522), 1'b1, 0));
+          backlog[tc]++;
+        end
+      end
+      wait_clocks(100);
+    end
+    foreach (frames[id]) begin
+      if (frames[id].sent && frames[id].offered_clock >= measure_start) begin
+        sent_bytes[frames[id].tc] += frames[id].length;
+      end
+    end
+    $display("bytes sent per class: %0d %0d %0d", sent_bytes[0], sent_bytes[1], sent_bytes[2]);
+    if (sent_bytes[0] == 0 || sent_bytes[1] * 10 < sent_bytes[0] * 18 || sent_bytes[1] * 10 > sent_bytes[0] * 22) begin
+      fail("class 1 share is not twice class 0");
+    end
+    if (sent_bytes[1] == 0 || sent_bytes[2] * 10 < sent_bytes[1] * 18 || sent_bytes[2] * 10 > sent_bytes[1] * 22) begin
+      fail("class 2 share is not twice class 1");
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // Reset in the middle of a frame, then a register access and a flit in the first clock after init
+  task automatic test_reset_mid_frame();
+    logic [31:0] value;
+    longint first_clock;
+    mac_mode[0] = 2;
+    mac_mode[1] = 2;
+    for (int index = 0; index < 30; index++) begin
+      void'(make_frame($urandom_range(0, 7), random_length(), $urandom_range(0, 1), 0));
+    end
+    while (!rx_in_frame[1] && !rx_in_frame[0]) begin
+      wait_clocks(1);
+    end
+    wait_clocks(20);
+    $display("reset in mid-frame");
+    reset_all();
+    first_clock = cycle_number;
+    void'(make_frame(5, 300, 1'b1, 0));
+    csr_read(REG_STATUS, value);
+    if (csr_accept_cycle != first_clock) begin
+      fail($sformatf("register access accepted %0d clocks after init", csr_accept_cycle - first_clock));
+    end
+    if (value[0] != 1'b1 || value[1] != 1'b0) begin
+      fail($sformatf("status %08h after reset", value));
+    end
+    for (int index = 0; index < 30; index++) begin
+      void'(make_frame($urandom_range(0, 7), random_length(), $urandom_range(0, 1), 0));
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // A full bank of 256 short entries with random gates and operations
+  task automatic test_long_list();
+    gate_entry_t entries[$];
+    for (int index = 0; index < 256; index++) begin
+      entries.push_back(entry($urandom_range(300, 500), 8'($urandom), gate_op_e'($urandom_range(0, 2))));
+    end
+    mac_mode[0] = 0;
+    mac_mode[1] = 1;
+    arm_schedule(entries, 125_000, 0, 200, 150);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    for (int cycle_index = 0; cycle_index < 3; cycle_index++) begin
+      for (int index = 0; index < 20; index++) begin
+        void'(make_frame($urandom_range(0, 7), $urandom_range(60, 120), $urandom_range(0, 1), longint'(time_bus.linear_ns)));
+      end
+      wait_time(longint'(time_bus.linear_ns) + 125_000);
+    end
+    $display("%0d hold rises, %0d gate checks", hold_rises, gate_checks);
+    drain();
+    final_checks();
+  endtask
+
+  // Strict classes in order, and strict before shared, on both engines
+  task automatic test_priority();
+    mac_mode[0] = 2;
+    mac_mode[1] = 2;
+    set_class(5, 1'b0, 1'b1, 1522, 1536);
+    set_class(4, 1'b0, 1'b1, 1522, 1536);
+    set_class(3, 1'b1, 1'b0, 1522, 700);
+    set_class(6, 1'b1, 1'b0, 1522, 1400);
+    for (int round = 0; round < 6; round++) begin
+      for (int index = 0; index < 12; index++) begin
+        void'(make_frame($urandom_range(0, 7), $urandom_range(60, 400), 1'b1, 0));
+      end
+      wait_clocks(4000);
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // Long read stalls: every check but the gap-free rule still holds
+  task automatic test_read_stall();
+    read_stall_max = 12;
+    read_ready_percent = 50;
+    free_ready_percent = 40;
+    for (int round = 0; round < 10; round++) begin
+      mac_mode[0] = 0;
+      mac_mode[1] = 0;
+      for (int index = 0; index < 8; index++) begin
+        void'(make_frame($urandom_range(0, 7), random_length(), $urandom_range(0, 1), 0));
+      end
+      wait_clocks(3000);
+    end
+    drain();
+    final_checks();
+    $display("gaps inside frames with long read stalls: express %0d, preemptable %0d, %0d frames", gaps[0], gaps[1], frames_out);
+  endtask
+
+  // Table and register rules
+  task automatic test_tables();
+    gate_entry_t entries[$];
+    logic [127:0] data;
+    logic [31:0] value;
+    standard_list(entries);
+    write_bank(entries);
+    table_read(GATE_TABLE, 2, data);
+    if (data[41:0] != {2'(GATE_OP_SET_HOLD), 8'h80, 32'd15_000}) begin
+      fail($sformatf("gate entry read back %h", data));
+    end
+    table_write(GATE_TABLE, 256 + 3, 128'd5, 1'b1);
+    table_write(GATE_TABLE, 512, 128'd5, 1'b1);
+    table_write(GATE_TABLE, 4, {86'd0, 2'd3, 8'h01, 32'd100}, 1'b1);
+    table_read(GATE_TABLE, 600, data, 1'b1);
+    table_read((PORT == 0) ? TABLE_GATE_LIST_B : TABLE_GATE_LIST_A, 0, data, 1'b1);
+    table_read(TC_TABLE, 8, data, 1'b1);
+    set_class(4, 1'b1, 1'b0, 999, 777);
+    table_read(TC_TABLE, 4, data);
+    if (data[15:0] != 16'd777 || data[27:16] != 12'd999 || data[32] != 1'b1 || data[33] != 1'b0) begin
+      fail($sformatf("class entry read back %h", data));
+    end
+    csr_write(REG_CYCLE_TIME, 32'd124_999, 1'b1);
+    csr_write(REG_CYCLE_TIME, 32'd4_000_001, 1'b1);
+    csr_write(REG_BYTE_TIME, 32'd0, 1'b1);
+    csr_write(REG_OPER_CYCLE_TIME, 32'd1, 1'b1);
+    csr_write(10'h3FF, 32'd1, 1'b1);
+    csr_write(REG_ENTRY_COUNT_0 + 10'd1, 32'd2, 1'b1);
+    csr_write(REG_ENTRY_COUNT_0, 32'd257, 1'b1);
+    csr_write(REG_CONFIG_CHANGE, 32'd1);
+    csr_write(REG_CYCLE_TIME, 32'd200_000, 1'b1);
+    csr_write(REG_CONFIG_CHANGE, 32'd1, 1'b1);
+    table_write(GATE_TABLE, 1, 128'd5, 1'b1);
+    csr_read(REG_STATUS, value);
+    if (value[2] != 1'b1 && value[3] != 1'b1) begin
+      fail("status does not show the armed change");
+    end
+    drain();
+    final_checks();
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle_number = 0;
+    source_gap_percent = 20;
+    read_ready_percent = 80;
+    free_ready_percent = 80;
+    read_latency = 3;
+    read_stall_max = 2;
+    read_stall_run = 0;
+    stat_ready_percent = 70;
+    mac_mode = '{1, 1};
+    gate_check_enable = 1'b0;
+    hold_check_enable = 1'b0;
+    settle_count = 0;
+    step_request = 1'b0;
+    pending_step = 0;
+    next_frame_id = 1;
+    time_bus.linear_ns = 64'd1_000_000_000 + 64'($urandom_range(0, 1000) * 3);
+    time_bus.step_valid = 1'b0;
+    time_bus.step_offset = '0;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "random";
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("test %s seed %0d", test_name, seed);
+    reset_all();
+    case (test_name)
+      "random": test_random();
+      "eight_clock": test_eight_clock();
+      "swap_close": test_swap_close();
+      "past_base": test_past_base();
+      "hold": test_hold();
+      "oversize": test_oversize();
+      "container_time": test_container_time();
+      "step_large": test_step_large();
+      "step_backward": test_step_backward();
+      "dwrr": test_dwrr();
+      "reset_mid_frame": test_reset_mid_frame();
+      "tables": test_tables();
+      "read_stall": test_read_stall();
+      "priority": test_priority();
+      "long_list": test_long_list();
+      "step_armed": test_step_armed();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (errors != 0) begin
+      $display("ERROR: %0d errors", errors);
+      $fatal(1, "test failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end

@@ -1,0 +1,1 @@
+rtl/egress_sched/kgw_egress_sched_chk.sv

@@ -1,0 +1,175 @@
+// Egress scheduler checker
+
+module kgw_egress_sched_chk
+  import kgw_pkg::*;
+  import kgw_egress_sched_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic operational,
+  input time_t now,
+
+  input logic [31:0] express_tdata,
+  input logic [3:0] express_tkeep,
+  input logic express_tlast,
+  input logic express_tvalid,
+  input logic express_tready,
+  input logic [31:0] preempt_tdata,
+  input logic [3:0] preempt_tkeep,
+  input logic preempt_tlast,
+  input logic preempt_tvalid,
+  input logic preempt_tready,
+
+  input logic start_express,
+  input logic start_preempt,
+  input logic [TC_W-1:0] chosen_tc,
+  input logic [NUM_TC-1:0] gate_state,
+  input time_t [NUM_TC-1:0] close_time,
+  input logic [NUM_TC-1:0] close_infinite,
+  input logic [NUM_TC-1:0][31:0] wire_time,
+  input logic [NUM_TC-1:0] express_mask,
+
+  input logic running,
+  input logic change_armed,
+  input logic hold_request,
+
+  input logic [NUM_VCS-1:0] in_valid,
+  input logic [NUM_VCS-1:0] in_ready,
+  input flit_t [NUM_VCS-1:0] in_flit,
+  input logic [NUM_TC-1:0][SLOT_W:0] queue_count,
+  input logic [NUM_VCS-1:0] lane_active,
+  input logic [SLOT_W:0] slots_in_use,
+
+  input logic read_valid,
+  input cell_t read_handle,
+  input logic read_ready,
+  input logic read_resp_valid,
+  input logic [$clog2(READ_TAG_DEPTH+1)-1:0] reads_outstanding,
+  input logic free_valid,
+  input cell_t free_handle,
+  input logic free_ready,
+
+  input logic stat_valid,
+  input stat_event_t stat_event,
+  input logic stat_ready
+);
+
+  logic [NUM_CELLS-1:0] owned;
+  logic [SLOT_W+3:0] queued_total;
+  logic [NUM_VCS-1:0] flit_taken;
+
+  // Transmit streams hold their word while stalled
+  a_express_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    express_tvalid && !express_tready |=> express_tvalid && $stable(express_tdata) && $stable(express_tkeep) && $stable(express_tlast));
+  a_preempt_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    preempt_tvalid && !preempt_tready |=> preempt_tvalid && $stable(preempt_tdata) && $stable(preempt_tkeep) && $stable(preempt_tlast));
+
+  // Partial keep only on the last beat, and contiguous from lane 0
+  a_express_keep: assert property (@(posedge clk) disable iff (!rst_n)
+    express_tvalid |-> (express_tlast ? express_tkeep inside {4'b0001, 4'b0011, 4'b0111, 4'b1111} : express_tkeep == 4'b1111));
+  a_preempt_keep: assert property (@(posedge clk) disable iff (!rst_n)
+    preempt_tvalid |-> (preempt_tlast ? preempt_tkeep inside {4'b0001, 4'b0011, 4'b0111, 4'b1111} : preempt_tkeep == 4'b1111));
+
+  // Nothing moves before the unit is operational
+  a_idle_express: assert property (@(posedge clk) disable iff (!rst_n) !operational |-> !express_tvalid && !preempt_tvalid);
+  a_idle_fabric: assert property (@(posedge clk) disable iff (!rst_n) !operational |-> in_ready == '0);
+
+  // An express frame starts with its gate open and ends before the gate's close
+  a_express_open: assert property (@(posedge clk) disable iff (!rst_n) start_express |-> gate_state[chosen_tc] && express_mask[chosen_tc]);
+  a_express_fits: assert property (@(posedge clk) disable iff (!rst_n)
+    start_express |-> close_infinite[chosen_tc] || time_reached(close_time[chosen_tc], now + wire_time[chosen_tc]));
+  a_preempt_open: assert property (@(posedge clk) disable iff (!rst_n) start_preempt |-> gate_state[chosen_tc] && !express_mask[chosen_tc]);
+  a_one_start: assert property (@(posedge clk) disable iff (!rst_n) !(start_express && start_preempt));
+
+  // Hold only under a running or armed schedule, and every gate open without one
+  a_hold_needs_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running && !change_armed |-> !hold_request);
+  a_open_without_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running |-> gate_state == '1);
+
+  // Every slot in use is queued or still arriving
+  always_comb begin
+    queued_total = '0;
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      queued_total = queued_total + (SLOT_W+4)'(queue_count[tc]);
+    end
+    queued_total = queued_total + (SLOT_W+4)'(lane_active[0]) + (SLOT_W+4)'(lane_active[1]);
+  end
+
+  a_slots_accounted: assert property (@(posedge clk) disable iff (!rst_n) queued_total == (SLOT_W+4)'(slots_in_use));
+  a_slots_bound: assert property (@(posedge clk) disable iff (!rst_n) slots_in_use <= (SLOT_W+1)'(NUM_SLOTS));
+
+  // Buffer requests held until taken, responses only for reads in flight
+  a_read_stable: assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(read_handle));
+  a_free_stable: assert property (@(posedge clk) disable iff (!rst_n) free_valid && !free_ready |=> free_valid && $stable(free_handle));
+  a_response_expected: assert property (@(posedge clk) disable iff (!rst_n) read_resp_valid |-> reads_outstanding != '0);
+  a_stat_stable: assert property (@(posedge clk) disable iff (!rst_n) stat_valid && !stat_ready |=> stat_valid && $stable(stat_event));
+
+  // Own each cell once, from its flit until its free
+  assign flit_taken = in_valid & in_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= '0;
+    end else begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        if (flit_taken[vc]) begin
+          owned[in_flit[vc].handle] <= 1'b1;
+        end
+      end
+      if (free_valid && free_ready) begin
+        owned[free_handle] <= 1'b0;
+      end
+    end
+  end
+
+  a_single_flit: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(flit_taken));
+  a_cell_new: assert property (@(posedge clk) disable iff (!rst_n) flit_taken[0] |-> !owned[in_flit[0].handle]);
+  a_cell_new_be: assert property (@(posedge clk) disable iff (!rst_n) flit_taken[1] |-> !owned[in_flit[1].handle]);
+  a_read_owned: assert property (@(posedge clk) disable iff (!rst_n) read_valid && read_ready |-> owned[read_handle]);
+  a_free_owned: assert property (@(posedge clk) disable iff (!rst_n) free_valid && free_ready |-> owned[free_handle]);
+
+endmodule
+
+bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .operational(operational),
+  .now(now),
+  .express_tdata(tx_express_tdata),
+  .express_tkeep(tx_express_tkeep),
+  .express_tlast(tx_express_tlast),
+  .express_tvalid(tx_express_tvalid),
+  .express_tready(tx_express_tready),
+  .preempt_tdata(tx_preempt_tdata),
+  .preempt_tkeep(tx_preempt_tkeep),
+  .preempt_tlast(tx_preempt_tlast),
+  .preempt_tvalid(tx_preempt_tvalid),
+  .preempt_tready(tx_preempt_tready),
+  .start_express(start_express),
+  .start_preempt(start_preempt),
+  .chosen_tc(chosen_tc),
+  .gate_state(gate_state),
+  .close_time(close_time),
+  .close_infinite(close_infinite),
+  .wire_time(wire_time),
+  .express_mask(u_select.express_mask),
+  .running(running),
+  .change_armed(change_armed),
+  .hold_request(hold_request),
+  .in_valid(fabric_in.valid),
+  .in_ready(fabric_in.ready),
+  .in_flit(fabric_in.flit),
+  .queue_count(queue_count),
+  .lane_active(u_queues.lane_active),
+  .slots_in_use(slots_in_use),
+  .read_valid(buffer.read_valid),
+  .read_handle(buffer.read_handle),
+  .read_ready(buffer.read_ready),
+  .read_resp_valid(buffer.read_resp_valid),
+  .reads_outstanding(reads_outstanding),
+  .free_valid(buffer.free_valid),
+  .free_handle(buffer.free_handle),
+  .free_ready(buffer.free_ready),
+  .stat_valid(stat.valid),
+  .stat_event(stat.event_data),
+  .stat_ready(stat.ready)
+);

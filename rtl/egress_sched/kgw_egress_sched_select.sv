@@ -1,0 +1,238 @@
+// Egress frame selection and guard band
+
+module kgw_egress_sched_select
+  import kgw_pkg::*;
+  import kgw_egress_sched_pkg::*;
+#(
+  parameter int unsigned PORT = 0
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic operational,
+  input time_t now,
+
+  input tc_config_t [NUM_TC-1:0] tc_config,
+  input logic [NUM_TC-1:0] gate_state,
+  input logic settled,
+  input time_t [NUM_TC-1:0] close_time,
+  input logic [NUM_TC-1:0] close_infinite,
+
+  input logic [NUM_TC-1:0] fresh,
+  input logic [NUM_TC-1:0] queue_empty,
+  input frame_desc_t [NUM_TC-1:0] staged_desc,
+  input logic [NUM_TC-1:0][31:0] wire_time,
+
+  input logic express_busy,
+  input logic preempt_busy,
+  input logic drop_busy,
+
+  output logic [NUM_TC-1:0] consume,
+  output logic start_express,
+  output logic start_preempt,
+  output logic start_drop,
+  output logic [TC_W-1:0] chosen_tc,
+
+  output logic stat_valid,
+  output stat_event_t stat_event,
+  input logic stat_ready
+);
+
+  // Covers the clocks from the registered time to the first word offered
+  localparam time_t START_ALLOWANCE_NS = 32;
+
+  time_t now_ahead;
+  time_t [NUM_TC-1:0] deadline;
+  logic [NUM_TC-1:0] deadline_infinite;
+  logic [NUM_TC-1:0] band_ok;
+  logic [NUM_TC-1:0] due;
+  logic [NUM_TC-1:0] deficit_ok;
+  logic deficit_hold;
+  logic [NUM_TC-1:0][DEFICIT_W-1:0] deficit;
+
+  logic [NUM_TC-1:0] oversize;
+  logic [NUM_TC-1:0] eligible;
+  logic [NUM_TC-1:0] strict_mask;
+  logic [NUM_TC-1:0] express_mask;
+  logic [1:0][NUM_TC-1:0] candidates;
+  logic [1:0][NUM_TC-1:0] strict_candidates;
+  logic [1:0][NUM_TC-1:0] shared_candidates;
+  logic [1:0][NUM_TC-1:0] shared_ready;
+  logic [1:0][NUM_TC-1:0] unused_shared_grant;
+  logic [2:0] unused_event_count;
+  logic [1:0][TC_W-1:0] shared_index;
+  logic [1:0] strict_found;
+  logic [1:0][TC_W-1:0] strict_index;
+  logic [1:0] engine_busy;
+  logic [1:0] advance_shared;
+
+  logic [NUM_TC-1:0] drop_candidates;
+  logic [TC_W-1:0] drop_index;
+  logic drop_found;
+
+  logic stat_push;
+  logic stat_room;
+  stat_event_t stat_new;
+  logic replenish;
+  logic [NUM_TC-1:0] replenish_mask;
+  logic shared_pick;
+
+  // Registered checks, refreshed every clock
+  always_ff @(posedge clk) begin
+    now_ahead <= now + START_ALLOWANCE_NS;
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      deadline[tc] <= close_time[tc] - wire_time[tc];
+      deadline_infinite[tc] <= close_infinite[tc];
+      band_ok[tc] <= deadline_infinite[tc] || time_reached(deadline[tc], now_ahead);
+      due[tc] <= staged_desc[tc].from_host || time_reached(now, staged_desc[tc].container_time);
+      deficit_ok[tc] <= deficit[tc] >= DEFICIT_W'(staged_desc[tc].length);
+    end
+  end
+
+  assign engine_busy[0] = preempt_busy;
+  assign engine_busy[1] = express_busy;
+
+  always_comb begin
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      oversize[tc] = staged_desc[tc].length > tc_config[tc].max_length;
+      strict_mask[tc] = tc_config[tc].strict;
+      express_mask[tc] = tc_config[tc].express;
+      eligible[tc] = operational && fresh[tc] && !oversize[tc] && gate_state[tc] && settled && due[tc] && band_ok[tc];
+    end
+    candidates[1] = eligible & express_mask;
+    candidates[0] = eligible & ~express_mask;
+    for (int engine = 0; engine < 2; engine++) begin
+      if (engine_busy[engine]) begin
+        candidates[engine] = '0;
+      end
+      strict_candidates[engine] = candidates[engine] & strict_mask;
+      shared_candidates[engine] = candidates[engine] & ~strict_mask;
+      shared_ready[engine] = deficit_hold ? '0 : shared_candidates[engine] & deficit_ok;
+      strict_found[engine] = 1'b0;
+      strict_index[engine] = '0;
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        if (strict_candidates[engine][tc]) begin
+          strict_found[engine] = 1'b1;
+          strict_index[engine] = TC_W'(tc);
+        end
+      end
+    end
+    drop_candidates = fresh & oversize;
+    drop_found = 1'b0;
+    drop_index = '0;
+    for (int tc = NUM_TC - 1; tc >= 0; tc--) begin
+      if (drop_candidates[tc]) begin
+        drop_found = 1'b1;
+        drop_index = TC_W'(tc);
+      end
+    end
+  end
+
+  // Deficit round robin among the shared classes of each engine
+  for (genvar engine = 0; engine < 2; engine++) begin : g_shared
+    kgw_rr_arb #(
+      .N(NUM_TC)
+    ) u_shared_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(shared_ready[engine]),
+      .advance(advance_shared[engine]),
+      .grant(unused_shared_grant[engine]),
+      .grant_index(shared_index[engine])
+    );
+  end
+
+  // One action per clock: drop, express start, preemptable start, replenish
+  always_comb begin
+    consume = '0;
+    start_express = 1'b0;
+    start_preempt = 1'b0;
+    start_drop = 1'b0;
+    chosen_tc = '0;
+    advance_shared = '0;
+    stat_push = 1'b0;
+    replenish = 1'b0;
+    replenish_mask = '0;
+    shared_pick = 1'b0;
+    stat_new.set = STAT_SET_PORT;
+    stat_new.index = STREAM_W'(PORT);
+    stat_new.counter = STAT_FRAMES_OUT;
+    if (stat_room) begin
+      if (drop_found && !drop_busy) begin
+        start_drop = 1'b1;
+        chosen_tc = drop_index;
+        stat_push = 1'b1;
+        stat_new.set = staged_desc[drop_index].from_host ? STAT_SET_PORT : STAT_SET_STREAM;
+        stat_new.index = staged_desc[drop_index].from_host ? STREAM_W'(PORT) : staged_desc[drop_index].stream;
+        stat_new.counter = STAT_COUNTER_W'(DROP_OVERSIZE);
+      end else if (strict_found[1]) begin
+        start_express = 1'b1;
+        chosen_tc = strict_index[1];
+        stat_push = 1'b1;
+      end else if (|shared_ready[1]) begin
+        start_express = 1'b1;
+        chosen_tc = shared_index[1];
+        advance_shared[1] = 1'b1;
+        shared_pick = 1'b1;
+        stat_push = 1'b1;
+      end else if (strict_found[0]) begin
+        start_preempt = 1'b1;
+        chosen_tc = strict_index[0];
+        stat_push = 1'b1;
+      end else if (|shared_ready[0]) begin
+        start_preempt = 1'b1;
+        chosen_tc = shared_index[0];
+        advance_shared[0] = 1'b1;
+        shared_pick = 1'b1;
+        stat_push = 1'b1;
+      end
+    end
+    if (!start_drop && !start_express && !start_preempt && !deficit_hold) begin
+      if (|shared_candidates[1]) begin
+        replenish = 1'b1;
+        replenish_mask = shared_candidates[1];
+      end else if (|shared_candidates[0]) begin
+        replenish = 1'b1;
+        replenish_mask = shared_candidates[0];
+      end
+    end
+    if (start_drop || start_express || start_preempt) begin
+      consume[chosen_tc] = 1'b1;
+    end
+  end
+
+  // Deficits, reset when a class runs empty
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deficit <= '0;
+      deficit_hold <= 1'b0;
+    end else begin
+      deficit_hold <= replenish || shared_pick;
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        if (queue_empty[tc]) begin
+          deficit[tc] <= '0;
+        end else if (shared_pick && chosen_tc == TC_W'(tc)) begin
+          deficit[tc] <= deficit[tc] - DEFICIT_W'(staged_desc[tc].length);
+        end else if (replenish && replenish_mask[tc]) begin
+          deficit[tc] <= deficit[tc] + DEFICIT_W'(tc_config[tc].quantum);
+        end
+      end
+    end
+  end
+
+  // Statistics events from selection
+  kgw_fifo #(
+    .WIDTH($bits(stat_event_t)),
+    .DEPTH(4)
+  ) u_events (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(stat_push),
+    .in_ready(stat_room),
+    .in_data(stat_new),
+    .out_valid(stat_valid),
+    .out_ready(stat_ready),
+    .out_data(stat_event),
+    .count(unused_event_count)
+  );
+
+endmodule

@@ -1,0 +1,303 @@
+// Egress cycle timer
+
+module kgw_egress_sched_timer
+  import kgw_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic operational,
+  input logic [LINEAR_W-1:0] now,
+  input logic step_valid,
+  input logic [LINEAR_W-1:0] step_offset,
+
+  input logic [31:0] admin_cycle_time,
+  input logic [LINEAR_W-1:0] admin_base_time,
+  input logic [31:0] admin_hold_advance,
+  input logic [31:0] admin_release_advance,
+  input time_t packing_lead,
+  input logic arm_request,
+
+  input logic swap_event,
+
+  output logic running,
+  output logic admin_bank,
+  output logic [31:0] oper_cycle_time,
+  output logic [LINEAR_W-1:0] oper_base_time,
+  output logic [31:0] oper_hold_advance,
+  output logic [31:0] oper_release_advance,
+  output logic arming,
+  output logic change_armed,
+  output logic [LINEAR_W-1:0] next_base_time,
+  output logic swap_near,
+  output logic swap_near_rise,
+  output logic step_pending,
+  output logic restarting,
+  output logic rebuild,
+  output time_t rebuild_start,
+  output logic restart_pulse,
+  output logic [31:0] restart_count
+);
+
+  // Margin added to lead and arming time before the adjusted base time
+  localparam logic [LINEAR_W-1:0] CHANGE_MARGIN_NS = LINEAR_W'(4096);
+
+  typedef enum logic [2:0] {
+    ARM_IDLE,
+    ARM_LEAD,
+    ARM_MARGIN,
+    ARM_COMPARE,
+    ARM_DIVIDE,
+    ARM_ROUND,
+    ARM_FINISH
+  } arm_state_e;
+
+  typedef enum logic [2:0] {
+    STEP_IDLE,
+    STEP_SAMPLE,
+    STEP_OFFSET,
+    STEP_DIVIDE,
+    STEP_START,
+    STEP_REBUILD
+  } step_state_e;
+
+  arm_state_e arm_state;
+  step_state_e step_state;
+
+  logic [LINEAR_W-1:0] arm_target;
+  logic [LINEAR_W-1:0] arm_difference;
+  logic [31:0] arm_round_up;
+
+  logic [LINEAR_W-1:0] step_cycle;
+  logic [LINEAR_W-1:0] step_reach;
+  logic [LINEAR_W-1:0] step_past_base;
+  logic step_large;
+  logic step_restart;
+  logic step_swap;
+  time_t restart_now;
+  logic [LINEAR_W-1:0] restart_difference;
+  time_t cycle_start;
+
+  logic [LINEAR_W-1:0] near_difference;
+  logic near_now;
+
+  logic divider_start;
+  logic divider_start_step;
+  logic divider_start_arm;
+  logic [LINEAR_W-1:0] divider_dividend;
+  logic [31:0] divider_divisor;
+  logic divider_busy;
+  logic divider_done;
+  logic [LINEAR_W-1:0] unused_quotient;
+  logic [31:0] divider_remainder;
+  logic divider_for_step;
+
+  // Divider shared by arming and restart, restart first
+  assign divider_start_step = step_state == STEP_OFFSET && running && !restart_difference[LINEAR_W-1] && !divider_busy;
+  assign divider_start_arm = arm_state == ARM_COMPARE && !arm_difference[LINEAR_W-1] && arm_difference != '0 && !divider_busy
+    && !divider_start_step;
+  assign divider_start = divider_start_step || divider_start_arm;
+  assign divider_dividend = divider_start_step ? restart_difference : arm_difference;
+  assign divider_divisor = divider_start_step ? oper_cycle_time : admin_cycle_time;
+
+  kgw_egress_sched_divider u_divider (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(divider_start),
+    .dividend(divider_dividend),
+    .divisor(divider_divisor),
+    .busy(divider_busy),
+    .done(divider_done),
+    .quotient(unused_quotient),
+    .remainder(divider_remainder)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      divider_for_step <= 1'b0;
+    end else if (divider_start) begin
+      divider_for_step <= divider_start_step;
+    end
+  end
+
+  // Arm at the first admin boundary at or after arm time plus lead plus margin
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm_state <= ARM_IDLE;
+    end else begin
+      unique case (arm_state)
+        ARM_IDLE: begin
+          if (arm_request) begin
+            arm_state <= ARM_LEAD;
+          end
+        end
+        ARM_LEAD: arm_state <= ARM_MARGIN;
+        ARM_MARGIN: arm_state <= ARM_COMPARE;
+        ARM_COMPARE: begin
+          if (arm_difference[LINEAR_W-1] || arm_difference == '0) begin
+            arm_state <= ARM_FINISH;
+          end else if (divider_start_arm) begin
+            arm_state <= ARM_DIVIDE;
+          end
+        end
+        ARM_DIVIDE: begin
+          if (divider_done && !divider_for_step) begin
+            arm_state <= ARM_ROUND;
+          end
+        end
+        ARM_ROUND: arm_state <= ARM_FINISH;
+        ARM_FINISH: arm_state <= ARM_IDLE;
+        default: arm_state <= ARM_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case (arm_state)
+      ARM_IDLE: begin
+        arm_target <= now + LINEAR_W'(packing_lead);
+      end
+      ARM_LEAD: begin
+        arm_target <= arm_target + CHANGE_MARGIN_NS;
+      end
+      ARM_MARGIN: begin
+        arm_difference <= arm_target - admin_base_time;
+        arm_round_up <= '0;
+      end
+      ARM_DIVIDE: begin
+        if (divider_done && !divider_for_step) begin
+          arm_round_up <= (divider_remainder == '0) ? '0 : admin_cycle_time - divider_remainder;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Decide in the clock of the step, so that the packer hears the restart in the next clock
+  always_comb begin
+    step_cycle = {32'd0, running ? oper_cycle_time : admin_cycle_time};
+    step_reach = step_offset + step_cycle;
+    step_large = (!step_offset[LINEAR_W-1] && step_offset > step_cycle) || (step_offset[LINEAR_W-1] && step_reach[LINEAR_W-1]);
+    step_past_base = now - next_base_time;
+    step_restart = step_valid && operational && step_state == STEP_IDLE && step_large && (running || change_armed);
+    step_swap = step_restart && change_armed && !step_past_base[LINEAR_W-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_state <= STEP_IDLE;
+      restart_pulse <= 1'b0;
+      rebuild <= 1'b0;
+      restart_count <= '0;
+    end else begin
+      restart_pulse <= step_restart;
+      rebuild <= 1'b0;
+      if (step_restart) begin
+        restart_count <= restart_count + 1'b1;
+      end
+      unique case (step_state)
+        STEP_IDLE: begin
+          if (step_restart) begin
+            step_state <= STEP_SAMPLE;
+          end
+        end
+        STEP_SAMPLE: step_state <= STEP_OFFSET;
+        STEP_OFFSET: begin
+          if (!running) begin
+            step_state <= STEP_REBUILD;
+          end else if (restart_difference[LINEAR_W-1]) begin
+            step_state <= STEP_START;
+          end else if (divider_start_step) begin
+            step_state <= STEP_DIVIDE;
+          end
+        end
+        STEP_DIVIDE: begin
+          if (divider_done && divider_for_step) begin
+            step_state <= STEP_START;
+          end
+        end
+        STEP_START: step_state <= STEP_REBUILD;
+        STEP_REBUILD: begin
+          rebuild <= 1'b1;
+          step_state <= STEP_IDLE;
+        end
+        default: step_state <= STEP_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case (step_state)
+      STEP_SAMPLE: begin
+        restart_now <= now[TIME_W-1:0];
+        restart_difference <= now - oper_base_time;
+      end
+      STEP_OFFSET: begin
+        cycle_start <= oper_base_time[TIME_W-1:0];
+      end
+      STEP_DIVIDE: begin
+        if (divider_done && divider_for_step) begin
+          cycle_start <= restart_now - divider_remainder;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign rebuild_start = cycle_start;
+  assign step_pending = step_valid && step_state == STEP_IDLE;
+  assign restarting = step_state != STEP_IDLE;
+  assign arming = arm_state != ARM_IDLE;
+
+  // Adjusted base time within wrap-safe reach of the gate list
+  assign near_now = near_difference[LINEAR_W-1] || near_difference[LINEAR_W-1:30] == '0;
+
+  always_ff @(posedge clk) begin
+    near_difference <= next_base_time - now;
+  end
+
+  // Operating schedule, armed change and swap
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      admin_bank <= 1'b0;
+      oper_cycle_time <= 32'd1_000_000;
+      oper_base_time <= '0;
+      oper_hold_advance <= '0;
+      oper_release_advance <= '0;
+      change_armed <= 1'b0;
+      next_base_time <= '0;
+      swap_near <= 1'b0;
+      swap_near_rise <= 1'b0;
+    end else begin
+      swap_near_rise <= 1'b0;
+      if (arm_state == ARM_COMPARE && (arm_difference[LINEAR_W-1] || arm_difference == '0)) begin
+        next_base_time <= admin_base_time;
+      end else if (arm_state == ARM_ROUND) begin
+        next_base_time <= arm_target + LINEAR_W'(arm_round_up);
+      end else if (arm_state == ARM_FINISH) begin
+        change_armed <= 1'b1;
+      end
+
+      if (change_armed && !swap_near && near_now && arm_state == ARM_IDLE && !restarting) begin
+        swap_near <= 1'b1;
+        swap_near_rise <= 1'b1;
+      end
+
+      if (swap_event || step_swap) begin
+        running <= 1'b1;
+        admin_bank <= !admin_bank;
+        oper_cycle_time <= admin_cycle_time;
+        oper_base_time <= next_base_time;
+        oper_hold_advance <= admin_hold_advance;
+        oper_release_advance <= admin_release_advance;
+        change_armed <= 1'b0;
+        swap_near <= 1'b0;
+      end else if (step_restart) begin
+        swap_near <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,237 @@
+// Egress transmit engine
+
+module kgw_egress_sched_tx
+  import kgw_pkg::*;
+  import kgw_egress_sched_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  input logic start,
+  input frame_desc_t start_desc,
+  input logic [CELL_BITS-1:0] start_cell,
+  input cell_t start_next,
+  input logic start_read_granted,
+  output logic busy,
+
+  output logic link_valid,
+  output cell_t link_handle,
+  input logic link_grant,
+  input logic link_resp_valid,
+  input cell_t link_resp_next,
+
+  output logic read_valid,
+  output cell_t read_handle,
+  input logic read_grant,
+  input logic cell_valid,
+  input cell_t cell_handle,
+  input logic [CELL_BITS-1:0] cell_data,
+
+  output logic free_valid,
+  output cell_t free_handle,
+  input logic free_grant,
+
+  output logic [31:0] tdata,
+  output logic [3:0] tkeep,
+  output logic tlast,
+  output logic tvalid,
+  input logic tready,
+
+  output logic timestamp_taken,
+  output logic [7:0] timestamp_tag
+);
+
+  localparam int unsigned BUFFERED_CELLS = 2;
+  localparam int unsigned WORDS_W = FRAME_LEN_W - 1;
+
+  typedef struct packed {
+    cell_t handle;
+    logic [CELL_BITS-1:0] data;
+  } held_cell_t;
+
+  logic [CELL_BITS-1:0] current_cell;
+  cell_t current_handle;
+  logic current_valid;
+  logic [2:0] word_index;
+  logic [WORDS_W-1:0] words_sent;
+  logic [WORDS_W-1:0] last_word;
+  logic [3:0] last_keep;
+  logic timestamp_request;
+  logic [7:0] tag;
+
+  logic fetch_valid;
+  cell_t fetch_handle;
+  logic [7:0] fetch_left;
+  logic fetch_read_done;
+  logic fetch_link_done;
+  logic fetch_link_requested;
+  cell_t fetch_following;
+  logic [1:0] reads_in_flight;
+
+  logic held_in_ready;
+  logic held_out_valid;
+  logic held_take;
+  held_cell_t held_out;
+  logic [1:0] held_count;
+
+  logic free_in_ready;
+  logic [2:0] unused_free_count;
+  logic unused_fields;
+  logic free_push;
+
+  logic beat;
+  logic frame_end;
+  logic cell_end;
+  logic room;
+
+  // Cells read ahead of the one being sent
+  kgw_fifo #(
+    .WIDTH($bits(held_cell_t)),
+    .DEPTH(BUFFERED_CELLS)
+  ) u_held (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(cell_valid),
+    .in_ready(held_in_ready),
+    .in_data({cell_handle, cell_data}),
+    .out_valid(held_out_valid),
+    .out_ready(held_take),
+    .out_data(held_out),
+    .count(held_count)
+  );
+
+  // Cells sent and waiting to be freed
+  kgw_fifo #(
+    .WIDTH(CELL_W),
+    .DEPTH(4)
+  ) u_frees (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(free_push),
+    .in_ready(free_in_ready),
+    .in_data(current_handle),
+    .out_valid(free_valid),
+    .out_ready(free_grant),
+    .out_data(free_handle),
+    .count(unused_free_count)
+  );
+
+  assign tvalid = busy && current_valid && free_in_ready;
+  assign tdata = current_cell[32*word_index+:32];
+  assign tlast = words_sent == last_word;
+  assign tkeep = tlast ? last_keep : 4'hF;
+  assign beat = tvalid && tready;
+  assign frame_end = beat && tlast;
+  assign cell_end = beat && !tlast && word_index == 3'd7;
+  assign free_push = frame_end || cell_end;
+  assign held_take = busy && held_out_valid && (!current_valid || cell_end);
+
+  assign timestamp_taken = beat && words_sent == '0 && timestamp_request;
+  assign timestamp_tag = tag;
+
+  // Frame being sent
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      current_valid <= 1'b0;
+    end else if (start) begin
+      busy <= 1'b1;
+      current_valid <= 1'b1;
+    end else begin
+      if (frame_end) begin
+        busy <= 1'b0;
+        current_valid <= 1'b0;
+      end else if (held_take) begin
+        current_valid <= 1'b1;
+      end else if (cell_end) begin
+        current_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      current_cell <= start_cell;
+      current_handle <= start_desc.head;
+      word_index <= '0;
+      words_sent <= '0;
+      last_word <= WORDS_W'((start_desc.length - 1'b1) >> 2);
+      unique case (start_desc.length[1:0])
+        2'd1: last_keep <= 4'b0001;
+        2'd2: last_keep <= 4'b0011;
+        2'd3: last_keep <= 4'b0111;
+        default: last_keep <= 4'b1111;
+      endcase
+      timestamp_request <= start_desc.timestamp_request;
+      tag <= start_desc.timestamp_tag;
+    end else begin
+      if (beat) begin
+        words_sent <= words_sent + 1'b1;
+        word_index <= word_index + 1'b1;
+      end
+      if (held_take) begin
+        current_cell <= held_out.data;
+        current_handle <= held_out.handle;
+      end
+    end
+  end
+
+  // Read ahead one cell and its successor handle at a time, within the buffered room
+  assign room = held_in_ready && 2'(held_count) + reads_in_flight < 2'(BUFFERED_CELLS);
+  assign unused_fields = ^{start_desc.container_time, start_desc.from_host, start_desc.stream, start_desc.best_effort};
+  assign read_valid = fetch_valid && !fetch_read_done && room;
+  assign read_handle = fetch_handle;
+  assign link_valid = fetch_valid && fetch_left > 8'd1 && !fetch_link_requested;
+  assign link_handle = fetch_handle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      fetch_read_done <= 1'b0;
+      fetch_link_done <= 1'b0;
+      fetch_link_requested <= 1'b0;
+      reads_in_flight <= '0;
+    end else begin
+      reads_in_flight <= reads_in_flight + 2'((read_valid || start) && read_grant) - 2'(cell_valid);
+      if (start) begin
+        fetch_valid <= frame_cells(start_desc.length) > 8'd1;
+        fetch_read_done <= start_read_granted;
+        fetch_link_done <= 1'b0;
+        fetch_link_requested <= 1'b0;
+      end else if (fetch_valid) begin
+        if ((fetch_read_done || (read_valid && read_grant)) && (fetch_link_done || link_resp_valid || fetch_left == 8'd1)) begin
+          fetch_valid <= fetch_left > 8'd1;
+          fetch_read_done <= 1'b0;
+          fetch_link_done <= 1'b0;
+          fetch_link_requested <= 1'b0;
+        end else begin
+          if (link_valid && link_grant) begin
+            fetch_link_requested <= 1'b1;
+          end
+          if (read_valid && read_grant) begin
+            fetch_read_done <= 1'b1;
+          end
+          if (link_resp_valid) begin
+            fetch_link_done <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      fetch_handle <= start_next;
+      fetch_left <= frame_cells(start_desc.length) - 8'd1;
+    end else if (fetch_valid) begin
+      if (link_resp_valid) begin
+        fetch_following <= link_resp_next;
+      end
+      if ((fetch_read_done || (read_valid && read_grant)) && (fetch_link_done || link_resp_valid || fetch_left == 8'd1)) begin
+        fetch_handle <= fetch_link_done ? fetch_following : link_resp_next;
+        fetch_left <= fetch_left - 8'd1;
+      end
+    end
+  end
+
+endmodule
