@@ -1,0 +1,666 @@
+// CAN egress testbench
+
+module tb;
+  import kgw_pkg::*;
+  import kgw_can_egress_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int TIME_PER_CLOCK = 3;
+
+  typedef struct {
+    int          channel;
+    can_header_t header;
+    time_t       own_launch;
+    time_t       launch;
+    bit          local_forward;
+    int          cell_count;
+    cell_t       cells[3];
+    logic [31:0] words[16];
+    int          beats;
+    longint      tail_cycle;
+    bit          arrived;
+    bit          delivered;
+    bit          dropped;
+    bit          in_controller;
+    bit          late;
+  } model_frame_t;
+
+  logic clk;
+  logic rst_n;
+  logic operational;
+  logic init_done;
+  int errors;
+  int checked;
+  string test_name;
+  int unsigned seed;
+  longint cycle;
+
+  kgw_csr_if csr ();
+  kgw_stat_if stat ();
+  kgw_time_if time_bus ();
+  kgw_fabric_sink_if fabric_in ();
+  kgw_buf_if buffer ();
+
+  logic [NUM_CAN-1:0] can_tx_valid;
+  logic [NUM_CAN-1:0] can_tx_ready;
+  logic [NUM_CAN-1:0] can_tx_first;
+  logic [NUM_CAN-1:0] can_tx_last;
+  logic [NUM_CAN-1:0][31:0] can_tx_data;
+  logic [NUM_CAN-1:0][CAN_ID_W-1:0] can_tx_id;
+  logic [NUM_CAN-1:0] can_tx_ide;
+  logic [NUM_CAN-1:0] can_tx_fdf;
+  logic [NUM_CAN-1:0] can_tx_brs;
+  logic [NUM_CAN-1:0] can_tx_esi;
+  logic [NUM_CAN-1:0][DLC_W-1:0] can_tx_dlc;
+  logic [NUM_CAN-1:0][TX_TAG_W-1:0] can_tx_tag;
+  logic [NUM_CAN-1:0] can_tx_status_valid;
+  logic [NUM_CAN-1:0][TX_TAG_W-1:0] can_tx_status_tag;
+  logic [NUM_CAN-1:0] can_tx_status_done;
+  logic [NUM_CAN-1:0] can_tx_abort_request;
+
+  kgw_can_egress u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_done),
+    .csr(csr),
+    .stat(stat),
+    .time_bus(time_bus),
+    .fabric_in(fabric_in),
+    .buffer(buffer),
+    .can_tx_valid(can_tx_valid),
+    .can_tx_ready(can_tx_ready),
+    .can_tx_first(can_tx_first),
+    .can_tx_last(can_tx_last),
+    .can_tx_data(can_tx_data),
+    .can_tx_id(can_tx_id),
+    .can_tx_ide(can_tx_ide),
+    .can_tx_fdf(can_tx_fdf),
+    .can_tx_brs(can_tx_brs),
+    .can_tx_esi(can_tx_esi),
+    .can_tx_dlc(can_tx_dlc),
+    .can_tx_tag(can_tx_tag),
+    .can_tx_status_valid(can_tx_status_valid),
+    .can_tx_status_tag(can_tx_status_tag),
+    .can_tx_status_done(can_tx_status_done),
+    .can_tx_abort_request(can_tx_abort_request)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Top ANDs every unit's init_done; this unit is alone here
+  assign operational = init_done;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR: %s", message);
+    end
+    if (errors > 50) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("ERROR: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
+  // Knobs set by each test
+  int fabric_stall_percent;
+  int read_stall_percent;
+  int free_stall_percent;
+  int stat_stall_percent;
+  int tx_stall_percent;
+  int abort_percent;
+  int status_delay_max;
+  bit controller_hold;
+
+  // Time base
+  time_t now;
+  time_t now_history[4];
+  logic step_pending;
+  time_t step_amount;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now_history[3] <= now_history[2];
+    now_history[2] <= now_history[1];
+    now_history[1] <= now;
+    if (step_pending) begin
+      now <= now + TIME_PER_CLOCK + step_amount;
+      time_bus.step_valid <= 1'b1;
+      time_bus.step_offset <= 64'(signed'(step_amount));
+      step_pending <= 1'b0;
+    end else begin
+      now <= now + TIME_PER_CLOCK;
+      time_bus.step_valid <= 1'b0;
+    end
+  end
+
+  assign time_bus.linear_ns = {32'd0, now};
+  assign time_bus.monotonic_ns = now;
+  assign time_bus.fraction = '0;
+  assign time_bus.seconds = '0;
+  assign time_bus.nanos = '0;
+
+  // Model state
+  model_frame_t frames[$];
+  int send_queue[NUM_VCS][$];
+  bit cell_owned[NUM_CELLS];
+  logic [CELL_BITS-1:0] cell_data[NUM_CELLS];
+  cell_t free_cells[$];
+  int stat_count[8][64];
+  int expected_aborts[NUM_CAN];
+  int expected_stale[NUM_CAN];
+  int delivered_total;
+
+  function automatic logic [KEY_W-1:0] key_of(input can_header_t header);
+    return id_key(header.id, header.ide);
+  endfunction
+
+  // Build a frame and its cells, and queue it for sending
+  function automatic int make_frame(input int channel, input logic [28:0] id, input bit ide, input bit fdf,
+                                    input logic [3:0] dlc, input time_t launch, input bit local_forward);
+    model_frame_t frame;
+    logic [7:0] bytes[96];
+    int length;
+    int serial;
+    serial = frames.size();
+    frame.channel = channel;
+    frame.header.id = ide ? id : {18'd0, id[10:0]};
+    frame.header.ide = ide;
+    frame.header.fdf = fdf;
+    frame.header.brs = fdf && ($urandom_range(0, 1) == 1);
+    frame.header.esi = 1'b0;
+    frame.header.dlc = dlc;
+    frame.own_launch = launch;
+    frame.launch = launch;
+    frame.local_forward = local_forward;
+    frame.beats = int'(payload_beats(frame.header.dlc, frame.header.fdf));
+    length = 12 + 4 * frame.beats;
+    frame.cell_count = (length + 31) / 32;
+    for (int i = 0; i < 96; i++) bytes[i] = 8'd0;
+    bytes[0] = 8'(length);
+    bytes[1] = {3'(channel), ide, fdf, frame.header.brs, 2'b00};
+    bytes[2] = {dlc, 4'd0};
+    {bytes[4], bytes[5], bytes[6], bytes[7]} = {3'd0, frame.header.id};
+    for (int w = 0; w < 16; w++) begin
+      frame.words[w] = (w == 0) ? 32'(serial) : $urandom;
+      if (w < frame.beats) begin
+        for (int b = 0; b < 4; b++) bytes[12 + 4 * w + b] = frame.words[w][8*b +: 8];
+      end
+    end
+    for (int c = 0; c < frame.cell_count; c++) begin
+      if (free_cells.size() == 0) begin
+        $fatal(1, "testbench ran out of cells");
+      end
+      frame.cells[c] = free_cells.pop_front();
+      for (int b = 0; b < 32; b++) cell_data[frame.cells[c]][8*b +: 8] = bytes[32 * c + b];
+      cell_owned[frame.cells[c]] = 1'b1;
+    end
+    frame.arrived = 0;
+    frame.delivered = 0;
+    frame.dropped = 0;
+    frame.in_controller = 0;
+    frame.late = 0;
+    frames.push_back(frame);
+    send_queue[local_forward ? VC_BEST_EFFORT : VC_SCHEDULED].push_back(serial);
+    return serial;
+  endfunction
+
+  // Apply the same-ID launch rule when the tail is accepted
+  function automatic void frame_arrived(input int serial);
+    time_t previous;
+    bit found;
+    found = 0;
+    for (int i = serial - 1; i >= 0; i--) begin
+      if (frames[i].arrived && !frames[i].dropped && !frames[i].delivered && frames[i].channel == frames[serial].channel &&
+          key_of(frames[i].header) == key_of(frames[serial].header)) begin
+        previous = frames[i].launch;
+        found = 1;
+        break;
+      end
+    end
+    if (frames[serial].local_forward) begin
+      frames[serial].own_launch = now;
+      frames[serial].launch = now;
+    end
+    if (found && !time_reached(frames[serial].launch, previous)) begin
+      frames[serial].launch = previous;
+    end
+    frames[serial].late = !frames[serial].local_forward && time_reached(now, frames[serial].own_launch);
+    frames[serial].arrived = 1;
+    frames[serial].tail_cycle = cycle;
+  endfunction
+
+  // Fabric drivers, one per virtual channel
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_fabric
+    int position;
+    int current;
+    initial begin
+      position = 0;
+      current = -1;
+      fabric_in.valid[vc] = 1'b0;
+      fabric_in.flit[vc] = '0;
+    end
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        fabric_in.valid[vc] <= 1'b0;
+        position = 0;
+        current = -1;
+      end else begin
+        if (fabric_in.valid[vc] && fabric_in.ready[vc]) begin
+          if (fabric_in.flit[vc].tail) begin
+            frame_arrived(current);
+            current = -1;
+            position = 0;
+          end else begin
+            position++;
+          end
+        end
+        if (current < 0 && send_queue[vc].size() > 0 && (fabric_in.valid[vc] == 1'b0 || fabric_in.ready[vc])) begin
+          current = send_queue[vc].pop_front();
+          position = 0;
+        end
+        if (current >= 0 && ($urandom_range(0, 99) >= fabric_stall_percent || (fabric_in.valid[vc] && !fabric_in.ready[vc]))) begin
+          flit_t flit;
+          desc_can_egress_t desc;
+          desc = '0;
+          desc.local_forward = frames[current].local_forward;
+          desc.channel = can_ch_t'(frames[current].channel);
+          desc.length = RECORD_LEN_W'(12 + 4 * frames[current].beats);
+          desc.header = frames[current].header;
+          desc.launch_time = frames[current].local_forward ? time_t'($urandom) : frames[current].own_launch;
+          flit.endpoint = SRC_UNPACKER;
+          flit.head = position == 0;
+          flit.tail = position == frames[current].cell_count - 1;
+          flit.handle = frames[current].cells[position];
+          flit.desc = (position == 0) ? desc_t'(desc) : '0;
+          if (!(fabric_in.valid[vc] && !fabric_in.ready[vc])) begin
+            fabric_in.flit[vc] <= flit;
+          end
+          fabric_in.valid[vc] <= 1'b1;
+        end else begin
+          fabric_in.valid[vc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Buffer manager model: reads answered after three clocks, frees checked
+  logic [2:0] read_pipe_valid;
+  cell_t read_pipe_handle[3];
+  always @(posedge clk) begin
+    buffer.read_ready <= $urandom_range(0, 99) >= read_stall_percent;
+    buffer.free_ready <= $urandom_range(0, 99) >= free_stall_percent;
+    read_pipe_valid <= {read_pipe_valid[1:0], rst_n && buffer.read_valid && buffer.read_ready};
+    read_pipe_handle[0] <= buffer.read_handle;
+    read_pipe_handle[1] <= read_pipe_handle[0];
+    read_pipe_handle[2] <= read_pipe_handle[1];
+    if (rst_n && buffer.read_valid && buffer.read_ready && !cell_owned[buffer.read_handle]) begin
+      fail($sformatf("read of cell %0d that the unit does not own", buffer.read_handle));
+    end
+    if (rst_n && buffer.free_valid && buffer.free_ready) begin
+      if (!cell_owned[buffer.free_handle]) begin
+        fail($sformatf("free of cell %0d that the unit does not own", buffer.free_handle));
+      end
+      cell_owned[buffer.free_handle] = 1'b0;
+      free_cells.push_back(buffer.free_handle);
+    end
+  end
+  assign buffer.read_resp_valid = read_pipe_valid[2];
+  assign buffer.read_resp_data = cell_data[read_pipe_handle[2]];
+  assign buffer.alloc_ready = 1'b0;
+  assign buffer.alloc_resp_valid = 1'b0;
+  assign buffer.alloc_resp_ok = 1'b0;
+  assign buffer.alloc_resp_handle = '0;
+  assign buffer.write_ready = 1'b0;
+  assign buffer.link_write_ready = 1'b0;
+  assign buffer.link_read_ready = 1'b0;
+  assign buffer.link_resp_valid = 1'b0;
+  assign buffer.link_resp_next = '0;
+
+  // Statistics collector
+  always @(posedge clk) begin
+    stat.ready <= $urandom_range(0, 99) >= stat_stall_percent;
+    if (rst_n && stat.valid && stat.ready) begin
+      if (stat.event_data.set != STAT_SET_CHANNEL) begin
+        fail("statistics event outside the channel set");
+      end
+      stat_count[stat.event_data.index[2:0]][stat.event_data.counter]++;
+    end
+  end
+
+  // Controller models
+  int offer_cycle[NUM_CAN];
+  longint header_cycle[NUM_CAN][$];
+  int latency_worst;
+  int latency_checked;
+  bit check_latency;
+  bit stale_inject;
+  bit stale_now[NUM_CAN];
+
+  for (genvar c = 0; c < NUM_CAN; c++) begin : g_controller
+    int serial;
+    int beat;
+    int wait_clocks;
+    int phase;
+    logic [TX_TAG_W-1:0] tag;
+    can_header_t header;
+    bit was_offering;
+
+    initial begin
+      phase = 0;
+      was_offering = 0;
+      can_tx_ready[c] = 1'b0;
+      can_tx_status_valid[c] = 1'b0;
+      can_tx_status_tag[c] = '0;
+      can_tx_status_done[c] = 1'b0;
+    end
+
+    always @(posedge clk) begin
+      can_tx_status_valid[c] <= 1'b0;
+      if (!rst_n) begin
+        phase = 0;
+        was_offering = 0;
+      end else if (operational) begin
+        // Check every new offer against the queue rules
+        if (can_tx_valid[c] && can_tx_first[c] && !was_offering) begin
+          check_offer(c);
+        end
+        was_offering = can_tx_valid[c] && can_tx_first[c] && !can_tx_ready[c];
+
+        if (can_tx_valid[c] && can_tx_ready[c]) begin
+          if (can_tx_first[c]) begin
+            header = '{id: can_tx_id[c], ide: can_tx_ide[c], fdf: can_tx_fdf[c], brs: can_tx_brs[c], esi: can_tx_esi[c], dlc: can_tx_dlc[c]};
+            tag = can_tx_tag[c];
+            beat = 0;
+            serial = -1;
+            if (phase != 0) fail($sformatf("channel %0d: header beat while a frame sits in the controller", c));
+            phase = 1;
+            if (can_tx_last[c]) begin
+              serial = match_frame(c, header, '0, 0);
+              phase = 2;
+              wait_clocks = $urandom_range(0, status_delay_max);
+            end
+          end else begin
+            if (phase != 1) fail($sformatf("channel %0d: payload beat without a header", c));
+            if (beat == 0) serial = match_frame(c, header, can_tx_data[c], 1);
+            if (serial >= 0 && frames[serial].words[beat] !== can_tx_data[c]) begin
+              fail($sformatf("channel %0d frame %0d: payload word %0d is %h, expected %h", c, serial, beat, can_tx_data[c], frames[serial].words[beat]));
+            end
+            if (serial >= 0 && can_tx_last[c] != (beat == frames[serial].beats - 1)) begin
+              fail($sformatf("channel %0d frame %0d: last mark on beat %0d", c, serial, beat));
+            end
+            beat++;
+            if (can_tx_last[c]) begin
+              phase = 2;
+              wait_clocks = $urandom_range(0, status_delay_max);
+            end
+          end
+        end else if (phase == 2 && !controller_hold) begin
+          if (wait_clocks > 0) begin
+            wait_clocks--;
+          end else begin
+            bit abort;
+            abort = $urandom_range(0, 99) < abort_percent;
+            can_tx_status_valid[c] <= 1'b1;
+            can_tx_status_tag[c] <= tag;
+            can_tx_status_done[c] <= !abort;
+            if (serial >= 0) begin
+              frames[serial].in_controller = 0;
+              if (abort) begin
+                expected_aborts[c]++;
+              end else begin
+                check_order(serial);
+                frames[serial].delivered = 1;
+                delivered_total++;
+              end
+            end
+            phase = 0;
+          end
+        end else if (phase == 0 && (stale_now[c] || (stale_inject && $urandom_range(0, 199) == 0 && !(can_tx_valid[c] && can_tx_first[c])))) begin
+          stale_now[c] = 0;
+          can_tx_status_valid[c] <= 1'b1;
+          can_tx_status_tag[c] <= 4'($urandom);
+          can_tx_status_done[c] <= 1'($urandom);
+          expected_stale[c]++;
+        end
+        can_tx_ready[c] <= (phase == 0 || phase == 1) && ($urandom_range(0, 99) >= tx_stall_percent);
+      end else begin
+        can_tx_ready[c] <= 1'b0;
+      end
+    end
+  end
+
+  // Identify the frame on the controller by its serial word, or by ID for frames without data
+  function automatic int match_frame(input int channel, input can_header_t header, input logic [31:0] first_word, input bit has_data);
+    int found;
+    found = -1;
+    if (has_data && first_word < 32'(frames.size()) && frames[first_word].channel == channel && frames[first_word].beats > 0) begin
+      found = int'(first_word);
+    end else if (!has_data) begin
+      foreach (frames[i]) begin
+        if (found < 0 && frames[i].channel == channel && frames[i].arrived && !frames[i].delivered && !frames[i].dropped &&
+            frames[i].beats == 0 && frames[i].header == header) begin
+          found = i;
+        end
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("channel %0d: frame with ID %h not in the model", channel, header.id));
+      return -1;
+    end
+    if (frames[found].header != header) begin
+      fail($sformatf("channel %0d frame %0d: header %p, expected %p", channel, found, header, frames[found].header));
+    end
+    if (!frames[found].arrived || frames[found].delivered || frames[found].dropped) begin
+      fail($sformatf("channel %0d frame %0d: handed over when not held", channel, found));
+    end
+    frames[found].in_controller = 1;
+    checked++;
+    return found;
+  endfunction
+
+  // A frame finishes only after every earlier frame with its ID on its channel
+  function automatic void check_order(input int serial);
+    for (int i = 0; i < serial; i++) begin
+      if (frames[i].channel == frames[serial].channel && frames[i].arrived && !frames[i].dropped && !frames[i].delivered &&
+          key_of(frames[i].header) == key_of(frames[serial].header)) begin
+        fail($sformatf("channel %0d: frame %0d done before earlier same-ID frame %0d", frames[serial].channel, serial, i));
+        break;
+      end
+    end
+  endfunction
+
+  // The offer is due, and no lower ID has been due and held for two clocks
+  function automatic void check_offer(input int channel);
+    can_header_t header;
+    int candidate;
+    header = '{id: can_tx_id[channel], ide: can_tx_ide[channel], fdf: can_tx_fdf[channel], brs: can_tx_brs[channel],
+               esi: can_tx_esi[channel], dlc: can_tx_dlc[channel]};
+    candidate = -1;
+    foreach (frames[i]) begin
+      if (candidate < 0 && frames[i].channel == channel && frames[i].arrived && !frames[i].delivered && !frames[i].dropped &&
+          !frames[i].in_controller && frames[i].header == header) begin
+        candidate = i;
+      end
+    end
+    if (candidate < 0) begin
+      fail($sformatf("channel %0d: offer of ID %h matches no held frame", channel, header.id));
+      return;
+    end
+    if (!time_reached(now_history[1], frames[candidate].launch)) begin
+      fail($sformatf("channel %0d frame %0d: offered at %0d before its launch %0d", channel, candidate, now, frames[candidate].launch));
+    end
+    foreach (frames[i]) begin
+      if (frames[i].channel == channel && frames[i].arrived && !frames[i].delivered && !frames[i].dropped && !frames[i].in_controller &&
+          cycle - frames[i].tail_cycle > 8 && time_reached(now_history[2], frames[i].launch) &&
+          key_of(frames[i].header) < key_of(header)) begin
+        fail($sformatf("channel %0d: offered ID %h while lower ID %h (frame %0d) was due", channel, header.id, frames[i].header.id, i));
+        break;
+      end
+    end
+    if (check_latency && !frames[candidate].late) begin
+      int latency;
+      latency = time_reached(now_history[3], frames[candidate].launch) ? 3 :
+                time_reached(now_history[2], frames[candidate].launch) ? 2 :
+                time_reached(now_history[1], frames[candidate].launch) ? 1 : 0;
+      if (latency > 1) begin
+        fail($sformatf("channel %0d frame %0d: offered %0d clocks after its launch", channel, candidate, latency));
+      end
+      if (latency > latency_worst) latency_worst = latency;
+      latency_checked++;
+    end
+  endfunction
+
+  // Register access
+  task automatic csr_access(input bit write, input int offset, input logic [31:0] wdata, output logic [31:0] rdata, output bit error);
+    csr.req_valid <= 1'b1;
+    csr.req_write <= write;
+    csr.req_addr <= CSR_ADDR_W'(offset);
+    csr.req_wdata <= wdata;
+    @(posedge clk);
+    while (!csr.req_ready) @(posedge clk);
+    csr.req_valid <= 1'b0;
+    @(posedge clk);
+    while (!csr.resp_valid) @(posedge clk);
+    rdata = csr.resp_rdata;
+    error = csr.resp_error;
+  endtask
+
+  task automatic csr_write(input int offset, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit error;
+    csr_access(1, offset, wdata, rdata, error);
+    if (error) fail($sformatf("write of register %h refused", offset));
+  endtask
+
+  task automatic csr_read(input int offset, output logic [31:0] rdata);
+    bit error;
+    csr_access(0, offset, '0, rdata, error);
+    if (error) fail($sformatf("read of register %h refused", offset));
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (!operational) @(posedge clk);
+  endtask
+
+  task automatic idle_all();
+    fabric_stall_percent = 0;
+    read_stall_percent = 0;
+    free_stall_percent = 0;
+    stat_stall_percent = 0;
+    tx_stall_percent = 0;
+    abort_percent = 0;
+    status_delay_max = 0;
+    controller_hold = 0;
+  endtask
+
+  task automatic wait_delivered(input int count, input int limit);
+    int waited;
+    waited = 0;
+    while (delivered_total < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (delivered_total < count) fail($sformatf("only %0d of %0d frames delivered", delivered_total, count));
+    $display("[%0d] %0d frames delivered", cycle, delivered_total);
+  endtask
+
+  // Wait for statistics and frees to drain, then compare counters
+  task automatic final_checks(input bit all_delivered);
+    int held;
+    int late[NUM_CAN];
+    int drops[NUM_CAN];
+    int out[NUM_CAN];
+    logic [31:0] late_register;
+    repeat (300) @(posedge clk);
+    foreach (late[c]) begin
+      late[c] = 0;
+      drops[c] = 0;
+      out[c] = 0;
+    end
+    foreach (frames[i]) begin
+      if (frames[i].dropped) drops[frames[i].channel]++;
+      else if (frames[i].late) late[frames[i].channel]++;
+      if (frames[i].delivered) out[frames[i].channel]++;
+      if (all_delivered && !frames[i].delivered && !frames[i].dropped) fail($sformatf("frame %0d never delivered", i));
+    end
+    held = 0;
+    foreach (cell_owned[h]) if (cell_owned[h]) held++;
+    if (all_delivered && held != 0) fail($sformatf("%0d cells never freed", held));
+    for (int c = 0; c < NUM_CAN; c++) begin
+      if (stat_count[c][STAT_FRAMES_OUT] != out[c]) fail($sformatf("channel %0d: %0d frames out counted, expected %0d", c, stat_count[c][STAT_FRAMES_OUT], out[c]));
+      if (stat_count[c][STAT_LATE] != late[c]) fail($sformatf("channel %0d: %0d late counted, expected %0d", c, stat_count[c][STAT_LATE], late[c]));
+      if (stat_count[c][32'(DROP_TX_QUEUE_FULL)] != drops[c]) fail($sformatf("channel %0d: %0d queue-full drops counted, expected %0d", c, stat_count[c][32'(DROP_TX_QUEUE_FULL)], drops[c]));
+      if (stat_count[c][STAT_ABORTS] != expected_aborts[c]) fail($sformatf("channel %0d: %0d aborts counted, expected %0d", c, stat_count[c][STAT_ABORTS], expected_aborts[c]));
+      if (stat_count[c][STAT_STALE_STATUS] != expected_stale[c]) fail($sformatf("channel %0d: %0d stale statuses counted, expected %0d", c, stat_count[c][STAT_STALE_STATUS], expected_stale[c]));
+    end
+    csr_read(int'(REG_LATE_COUNT), late_register);
+    if (late_register != 32'(late[0] + late[1] + late[2] + late[3] + late[4] + late[5])) fail($sformatf("LATE_COUNT reads %0d", late_register));
+  endtask
+
+  function automatic void clear_model();
+    frames.delete();
+    send_queue[0].delete();
+    send_queue[1].delete();
+    free_cells.delete();
+    for (int h = 0; h < NUM_CELLS; h++) begin
+      cell_owned[h] = 1'b0;
+      free_cells.push_back(cell_t'((h * 37) % NUM_CELLS));
+    end
+    foreach (stat_count[i, j]) stat_count[i][j] = 0;
+    foreach (expected_aborts[c]) begin
+      expected_aborts[c] = 0;
+      expected_stale[c] = 0;
+    end
+    delivered_total = 0;
+  endfunction
+
+  `include "tb_can_egress_tests.svh"
+
+  initial begin
+    logic [31:0] rdata;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "idle_latency";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("test %s seed %0d", test_name, seed);
+    errors = 0;
+    checked = 0;
+    cycle = 0;
+    now = 32'd1000;
+    step_pending = 1'b0;
+    step_amount = '0;
+    latency_worst = 0;
+    latency_checked = 0;
+    check_latency = 0;
+    stale_inject = 0;
+    csr.req_valid = 1'b0;
+    csr.req_write = 1'b0;
+    csr.req_addr = '0;
+    csr.req_wdata = '0;
+    read_pipe_valid = '0;
+    idle_all();
+    clear_model();
+    rst_n = 1'b0;
+    do_reset();
+    run_test(test_name);
+    if (errors != 0) begin
+      $display("ERROR: %0d errors", errors);
+      $fatal(1, "test failed");
+    end
+    $display("%0d handovers checked", checked);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

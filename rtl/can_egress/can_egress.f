@@ -1,0 +1,3 @@
+rtl/can_egress/kgw_can_egress_pkg.sv
+rtl/can_egress/kgw_can_egress_channel.sv
+rtl/can_egress/kgw_can_egress.sv

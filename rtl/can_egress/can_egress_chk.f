@@ -1,0 +1,1 @@
+rtl/can_egress/kgw_can_egress_chk.sv

@@ -1,0 +1,50 @@
+// CAN egress local definitions
+
+package kgw_can_egress_pkg;
+  import kgw_pkg::*;
+
+  localparam int unsigned STORE_DEPTH = 64;
+  localparam int unsigned HELD_W = 7;
+  localparam int unsigned FRAME_CELLS = 3;
+  localparam int unsigned KEY_W = 30;
+  localparam logic [HELD_W-1:0] BACKLOG_CAP_RESET = 7'd64;
+
+  // Register word offsets
+  localparam logic [CSR_ADDR_W-1:0] REG_CONTROL = 10'h000;
+  localparam logic [CSR_ADDR_W-1:0] REG_LATE_COUNT = 10'h001;
+  localparam logic [CSR_ADDR_W-1:0] REG_BACKLOG_CAP_BASE = 10'h008;
+  localparam logic [CSR_ADDR_W-1:0] REG_CHANNEL_STATUS_BASE = 10'h010;
+
+  // Frame as it enters a channel
+  typedef struct packed {
+    can_header_t                  header;
+    time_t                        launch;
+    logic [1:0]                   cell_count;
+    cell_t [FRAME_CELLS-1:0]      cells;
+  } frame_t;
+
+  // Queue entry, kept in flops
+  typedef struct packed {
+    logic   valid;
+    logic   due;
+    logic   chosen;
+    logic   retired;
+    frame_t frame;
+  } entry_t;
+
+  // Arbitration order: base ID, then IDE, then the 18-bit extension
+  function automatic logic [KEY_W-1:0] id_key(input logic [CAN_ID_W-1:0] id, input logic ide);
+    if (ide) begin
+      return {id[28:18], 1'b1, id[17:0]};
+    end
+    return {id[10:0], 1'b0, 18'd0};
+  endfunction
+
+  // Payload words of a frame
+  function automatic logic [4:0] payload_beats(input logic [DLC_W-1:0] dlc, input logic fdf);
+    logic [6:0] bytes;
+    bytes = dlc_to_bytes(dlc, fdf);
+    return bytes[6:2] + 5'(bytes[1:0] != 2'd0);
+  endfunction
+
+endpackage
