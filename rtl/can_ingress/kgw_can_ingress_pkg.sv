@@ -33,7 +33,6 @@ package kgw_can_ingress_pkg;
 
   // One token is 1/(1000 * 65536) byte
   localparam int unsigned RATE_W = 24;
-  localparam int unsigned RATE_FRACTION_W = 16;
   localparam int unsigned BURST_W = 16;
   localparam int unsigned TOKEN_W = 42;
   localparam int unsigned GAIN_W = 56;

@@ -55,6 +55,8 @@ module kgw_packer_calendar
     CAL_SWAP_WAIT
   } cal_state_e;
 
+  localparam int unsigned HALF_W = LINEAR_W / 2;
+
   cal_state_e state;
 
   logic [LINEAR_W-1:0] linear_held;
@@ -62,6 +64,14 @@ module kgw_packer_calendar
   logic [LINEAR_W-1:0] shifted_time;
   logic [LINEAR_W-1:0] snapshot_time;
   logic [LINEAR_W-1:0] cycle_start;
+  logic [HALF_W-1:0]   snapshot_high_down;
+  logic [HALF_W-1:0]   snapshot_high_up;
+  logic [HALF_W-1:0]   cycle_high_up;
+  logic [HALF_W:0]     align_low;
+  logic [HALF_W:0]     cycle_sum_low;
+  logic [HALF_W:0]     due_low;
+  logic [LINEAR_W-1:0] aligned_start;
+  logic [LINEAR_W-1:0] aligned_up_start;
   logic [LINEAR_W-1:0] next_start;
   logic [LINEAR_W-1:0] due_time;
   logic [31:0]         own_cycle_time;
@@ -275,6 +285,32 @@ module kgw_packer_calendar
     end
   end
 
+  // Split the 64-bit sums into halves
+  // The upper half plus or minus one is registered a clock ahead, so each sum is one 32-bit
+  // carry chain and a select. Only CAL_ALIGN_UP sums cycle_start in the clock after it is
+  // written, so CAL_ALIGN loads the incremented upper half for it.
+  assign align_low = {1'b0, snapshot_time[HALF_W-1:0]} - {1'b0, remainder};
+  assign aligned_start[HALF_W-1:0] = align_low[HALF_W-1:0];
+  assign aligned_start[LINEAR_W-1:HALF_W] = align_low[HALF_W] ? snapshot_high_down
+                                                              : snapshot_time[LINEAR_W-1:HALF_W];
+
+  assign cycle_sum_low = {1'b0, cycle_start[HALF_W-1:0]} + {1'b0, own_cycle_time};
+  assign aligned_up_start[HALF_W-1:0] = cycle_sum_low[HALF_W-1:0];
+  assign aligned_up_start[LINEAR_W-1:HALF_W] = cycle_sum_low[HALF_W] ? cycle_high_up
+                                                                    : cycle_start[LINEAR_W-1:HALF_W];
+
+  assign due_low = {1'b0, cycle_start[HALF_W-1:0]} + (HALF_W + 1)'(due_offset);
+
+  always_ff @(posedge clk) begin
+    snapshot_high_down <= snapshot_time[LINEAR_W-1:HALF_W] - 1'b1;
+    snapshot_high_up <= snapshot_time[LINEAR_W-1:HALF_W] + 1'b1;
+    if (state == CAL_ALIGN) begin
+      cycle_high_up <= align_low[HALF_W] ? snapshot_time[LINEAR_W-1:HALF_W] : snapshot_high_up;
+    end else begin
+      cycle_high_up <= cycle_start[LINEAR_W-1:HALF_W] + 1'b1;
+    end
+  end
+
   // Do the cycle arithmetic, one wide add per clock
   always_ff @(posedge clk) begin
     unique case (state)
@@ -292,12 +328,12 @@ module kgw_packer_calendar
       end
 
       CAL_ALIGN: begin
-        cycle_start <= snapshot_time - LINEAR_W'(remainder);
+        cycle_start <= aligned_start;
       end
 
       CAL_ALIGN_UP: begin
         if (remainder != '0) begin
-          cycle_start <= cycle_start + LINEAR_W'(own_cycle_time);
+          cycle_start <= aligned_up_start;
         end
       end
 
@@ -308,11 +344,15 @@ module kgw_packer_calendar
       end
 
       CAL_SUM: begin
-        due_time <= cycle_start + LINEAR_W'(due_offset);
+        due_time[HALF_W-1:0] <= due_low[HALF_W-1:0];
+        due_time[LINEAR_W-1:HALF_W] <= due_low[HALF_W] ? cycle_high_up
+                                                       : cycle_start[LINEAR_W-1:HALF_W];
       end
 
       CAL_ADVANCE: begin
-        next_start <= cycle_start + LINEAR_W'(own_cycle_time);
+        next_start[HALF_W-1:0] <= cycle_sum_low[HALF_W-1:0];
+        next_start[LINEAR_W-1:HALF_W] <= cycle_sum_low[HALF_W] ? cycle_high_up
+                                                         : cycle_start[LINEAR_W-1:HALF_W];
       end
 
       CAL_NEXT_CYCLE: begin

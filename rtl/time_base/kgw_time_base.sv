@@ -15,6 +15,8 @@ module kgw_time_base
 
   localparam int unsigned INCREMENT_W = 8;
   localparam int unsigned STEP_SECONDS_W = 32;
+  localparam int unsigned SECONDS_LOW_W = SECONDS_W / 2;
+  localparam int unsigned SECONDS_HIGH_W = SECONDS_W - SECONDS_LOW_W;
   localparam int unsigned NANOS_SUM_W = 34;
   localparam int unsigned NUM_CARRIES = 2;
   localparam int unsigned NUM_WRAPS = 4;
@@ -123,10 +125,12 @@ module kgw_time_base
 
   // Derived constants, reloaded every clock
   logic [INCREMENT_W-1:0] increment_ns_next;
+  logic [INCREMENT_W-1:0] increment_ns_load;
   logic [INCREMENT_W:0] increment_plus_one_q;
   logic signed [31:0] wrap_q[NUM_CARRIES];
   logic signed [NANOS_SUM_W-1:0] step_nanos_add_q[NUM_CARRIES][NUM_WRAPS];
   logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS];
+  logic [SECONDS_HIGH_W-1:0] step_seconds_high_up_q[NUM_WRAPS];
   logic [LINEAR_W-1:0] step_linear_add_q[NUM_CARRIES];
   logic [LINEAR_W:0] step_threshold_q[NUM_CARRIES];
   logic [LINEAR_W-1:0] set_base_q[NUM_CARRIES];
@@ -134,6 +138,7 @@ module kgw_time_base
   // Signed step offset parts
   logic signed [NANOS_SUM_W-1:0] step_nanos_signed;
   logic signed [SECONDS_W-1:0] step_seconds_signed;
+  logic [SECONDS_W-1:0] step_seconds_up[NUM_WRAPS];
 
   // Next-time datapath
   logic carry;
@@ -146,6 +151,9 @@ module kgw_time_base
   logic [SECONDS_W-1:0] seconds_plus_one;
   logic signed [NANOS_SUM_W-1:0] nanos_stepped[NUM_CARRIES][NUM_WRAPS];
   logic [SECONDS_W-1:0] seconds_stepped[NUM_WRAPS];
+  logic [SECONDS_LOW_W:0] seconds_stepped_low[NUM_WRAPS];
+  logic [SECONDS_HIGH_W-1:0] seconds_stepped_high[NUM_WRAPS];
+  logic [SECONDS_HIGH_W-1:0] seconds_stepped_high_up[NUM_WRAPS];
   logic [LINEAR_W-1:0] linear_stepped[NUM_CARRIES];
   logic step_reached[NUM_CARRIES];
   logic [LINEAR_W-1:0] set_offset[NUM_CARRIES];
@@ -396,16 +404,13 @@ module kgw_time_base
   end
 
   // Reload the constants from the increment of the next clock
-  // The reset value is forced here so that the constants are right in the first clock after reset.
-  always_comb begin
-    if (!rst_n) begin
-      increment_ns_next = INCREMENT_RESET;
-    end else if (write_increment) begin
-      increment_ns_next = csr_wdata[INCREMENT_W-1:0];
-    end else begin
-      increment_ns_next = increment_ns_q;
-    end
-  end
+  assign increment_ns_load = write_increment ? csr_wdata[INCREMENT_W-1:0] : increment_ns_q;
+
+  // Force the reset increment only into the constants used in every clock, so they are right
+  // in the first clock after reset. The set and step constants are first used several clocks
+  // after a command, so they skip the reset term and keep the late reset input out of their
+  // 64-bit sums.
+  assign increment_ns_next = rst_n ? increment_ns_load : INCREMENT_RESET;
 
   // Sign the step offset
   always_comb begin
@@ -418,21 +423,29 @@ module kgw_time_base
     end
   end
 
+  // Upper half of each seconds step plus one, for the carry of the lower half
+  always_comb begin
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      step_seconds_up[w] = step_seconds_signed + (SECONDS_W'(w - 1) + (SECONDS_W'(1) << SECONDS_LOW_W));
+    end
+  end
+
   always_ff @(posedge clk) begin
     increment_plus_one_q <= {1'b0, increment_ns_next} + 1'b1;
     for (int c = 0; c < NUM_CARRIES; c++) begin
       wrap_q[c] <= 32'(increment_ns_next) + 32'(c) - 32'(NS_PER_SECOND);
-      step_linear_add_q[c] <= step_linear_q + LINEAR_W'(increment_ns_next) + LINEAR_W'(c);
-      step_threshold_q[c] <= {1'b0, step_target_q} - (LINEAR_W + 1)'(increment_ns_next)
+      step_linear_add_q[c] <= step_linear_q + LINEAR_W'(increment_ns_load) + LINEAR_W'(c);
+      step_threshold_q[c] <= {1'b0, step_target_q} - (LINEAR_W + 1)'(increment_ns_load)
                              - (LINEAR_W + 1)'(c);
-      set_base_q[c] <= set_linear_q - LINEAR_W'(increment_ns_next) - LINEAR_W'(c);
+      set_base_q[c] <= set_linear_q - LINEAR_W'(increment_ns_load) - LINEAR_W'(c);
       for (int w = 0; w < NUM_WRAPS; w++) begin
-        step_nanos_add_q[c][w] <= NANOS_SUM_W'(increment_ns_next) + NANOS_SUM_W'(c)
+        step_nanos_add_q[c][w] <= NANOS_SUM_W'(increment_ns_load) + NANOS_SUM_W'(c)
                                   + step_nanos_signed - wrap_amount(w);
       end
     end
     for (int w = 0; w < NUM_WRAPS; w++) begin
       step_seconds_add_q[w] <= step_seconds_signed + SECONDS_W'(w - 1);
+      step_seconds_high_up_q[w] <= step_seconds_up[w][SECONDS_W-1:SECONDS_LOW_W];
     end
   end
 
@@ -457,8 +470,17 @@ module kgw_time_base
         nanos_stepped[c][w] = signed'(NANOS_SUM_W'(nanos_q)) + step_nanos_add_q[c][w];
       end
     end
+    // Split the 48-bit step sums, upper half picked by the lower carry
     for (int w = 0; w < NUM_WRAPS; w++) begin
-      seconds_stepped[w] = seconds_q + step_seconds_add_q[w];
+      seconds_stepped_low[w] = {1'b0, seconds_q[SECONDS_LOW_W-1:0]}
+                               + {1'b0, step_seconds_add_q[w][SECONDS_LOW_W-1:0]};
+      seconds_stepped_high[w] = seconds_q[SECONDS_W-1:SECONDS_LOW_W]
+                                + step_seconds_add_q[w][SECONDS_W-1:SECONDS_LOW_W];
+      seconds_stepped_high_up[w] = seconds_q[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
+      seconds_stepped[w][SECONDS_LOW_W-1:0] = seconds_stepped_low[w][SECONDS_LOW_W-1:0];
+      seconds_stepped[w][SECONDS_W-1:SECONDS_LOW_W] = seconds_stepped_low[w][SECONDS_LOW_W]
+                                                      ? seconds_stepped_high_up[w]
+                                                      : seconds_stepped_high[w];
     end
     seconds_plus_one = seconds_q + 1'b1;
   end
