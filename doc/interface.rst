@@ -560,7 +560,8 @@ port. The statistics chapter gives how a counter is selected and read.
      - Where
    * - 1
      - No rule
-     - CAN ingress, no exact or masked match and the channel drops by default
+     - CAN ingress, no exact or masked match and the channel drops by
+       default, or the matching rule names no destination
    * - 2
      - Malformed
      - CAN ingress, payload beats disagree with the DLC or the header beat
@@ -573,7 +574,8 @@ port. The statistics chapter gives how a counter is selected and read.
      - Any producer, the account refused a cell
    * - 5
      - Congested
-     - Any producer, its best-effort pending list is full
+     - Any producer, its best-effort pending list is full, or a CAN intake
+       buffer overflowed
    * - 6
      - Expired
      - Packer, a record older than the stream's maximum age
@@ -633,3 +635,20 @@ whole block are these:
   is refused.
 - The order in which two producers' packets reach one sink is free, except
   that a scheduled packet is never kept waiting by a best-effort one.
+
+Unit chapters
+-------------
+
+.. toctree::
+   :maxdepth: 1
+
+   interface/time_base
+   interface/regs
+   interface/can_ingress
+   interface/buf_mgr
+   interface/cell_fabric
+   interface/packer
+   interface/frer_gen
+   interface/frer
+   interface/egress_sched
+   interface/stats

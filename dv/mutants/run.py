@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import csv
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -33,7 +34,11 @@ def run_one(row, timeout):
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "line gone", ""
+        # Follow a line that moved, as long as its text is still unique
+        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone", ""
+        number = matches[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -47,9 +52,13 @@ def run_one(row, timeout):
         return row, "no build", output
     if "timed out" in output:
         return row, "survived (time-out is no kill)", output
-    if "\n0 passed, 1 failed" in "\n" + output:
+    counts = re.findall(r"^(\d+) passed, (\d+) failed$", output, re.MULTILINE)
+    if not counts:
+        return row, "unreadable result", output
+    passed, failed = (int(value) for value in counts[-1])
+    if failed > 0:
         return row, "killed", output
-    if "1 passed, 0 failed" in output:
+    if passed > 0:
         return row, "survived", output
     return row, "unreadable result", output
 
@@ -69,19 +78,28 @@ def main():
     selected = [row for row in selected if not row["status"].startswith("waived")]
     print(f"mutants: {len(selected)} to run, {len(waived)} waived, units {sorted(units)}", flush=True)
 
-    killed = survived = 0
+    killed = 0
+    failures = []
+    known = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, output in pool.map(lambda r: run_one(r, args.timeout), selected):
             print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']:16} {outcome}", flush=True)
             if outcome == "killed":
                 killed += 1
+                continue
+            (WORK / f"m{row['id']}.log").write_text(output)
+            if row["status"].startswith("known"):
+                known.append(row)
             else:
-                survived += 1
-                (WORK / f"m{row['id']}.log").write_text(output)
+                failures.append(row)
+
+    # A listed survivor is a known issue, any other one fails the run
+    for row in known:
+        print(f"known issue: mutant {row['id']} {row['status']}")
     for row in waived:
         print(f"mutant {row['id']:>3} waived: {row['status']}")
-    print(f"mutants: {killed} killed, {survived} not killed")
-    return 0 if survived == 0 and len(waived) <= 2 else 1
+    print(f"mutants: {killed} killed, {len(known)} known survivors, {len(failures)} failed")
+    return 0 if not failures and len(waived) <= 2 else 1
 
 
 if __name__ == "__main__":

@@ -1,0 +1,443 @@
+// Khondalite-GW top
+
+module kgw_top
+  import kgw_pkg::*;
+(
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+
+  // CAN receive handover
+  input  logic [NUM_CAN-1:0]                   can_rx_valid,
+  output logic [NUM_CAN-1:0]                   can_rx_ready,
+  input  logic [NUM_CAN-1:0]                   can_rx_first,
+  input  logic [NUM_CAN-1:0]                   can_rx_last,
+  input  logic [NUM_CAN-1:0][31:0]             can_rx_data,
+  input  logic [NUM_CAN-1:0][CAN_ID_W-1:0]     can_rx_id,
+  input  logic [NUM_CAN-1:0]                   can_rx_ide,
+  input  logic [NUM_CAN-1:0]                   can_rx_fdf,
+  input  logic [NUM_CAN-1:0]                   can_rx_brs,
+  input  logic [NUM_CAN-1:0]                   can_rx_esi,
+  input  logic [NUM_CAN-1:0][DLC_W-1:0]        can_rx_dlc,
+  input  logic [NUM_CAN-1:0][31:0]             can_rx_timestamp,
+
+  // CAN transmit handover
+  output logic [NUM_CAN-1:0]                   can_tx_valid,
+  input  logic [NUM_CAN-1:0]                   can_tx_ready,
+  output logic [NUM_CAN-1:0]                   can_tx_first,
+  output logic [NUM_CAN-1:0]                   can_tx_last,
+  output logic [NUM_CAN-1:0][31:0]             can_tx_data,
+  output logic [NUM_CAN-1:0][CAN_ID_W-1:0]     can_tx_id,
+  output logic [NUM_CAN-1:0]                   can_tx_ide,
+  output logic [NUM_CAN-1:0]                   can_tx_fdf,
+  output logic [NUM_CAN-1:0]                   can_tx_brs,
+  output logic [NUM_CAN-1:0]                   can_tx_esi,
+  output logic [NUM_CAN-1:0][DLC_W-1:0]        can_tx_dlc,
+  output logic [NUM_CAN-1:0][TX_TAG_W-1:0]     can_tx_tag,
+  input  logic [NUM_CAN-1:0]                   can_tx_status_valid,
+  input  logic [NUM_CAN-1:0][TX_TAG_W-1:0]     can_tx_status_tag,
+  input  logic [NUM_CAN-1:0]                   can_tx_status_done,
+  output logic [NUM_CAN-1:0]                   can_tx_abort_request,
+
+  // Ethernet express transmit
+  output logic [NUM_PORTS-1:0][31:0]           eth_tx_express_tdata,
+  output logic [NUM_PORTS-1:0][3:0]            eth_tx_express_tkeep,
+  output logic [NUM_PORTS-1:0]                 eth_tx_express_tlast,
+  output logic [NUM_PORTS-1:0]                 eth_tx_express_tvalid,
+  input  logic [NUM_PORTS-1:0]                 eth_tx_express_tready,
+
+  // Ethernet preemptable transmit
+  output logic [NUM_PORTS-1:0][31:0]           eth_tx_preempt_tdata,
+  output logic [NUM_PORTS-1:0][3:0]            eth_tx_preempt_tkeep,
+  output logic [NUM_PORTS-1:0]                 eth_tx_preempt_tlast,
+  output logic [NUM_PORTS-1:0]                 eth_tx_preempt_tvalid,
+  input  logic [NUM_PORTS-1:0]                 eth_tx_preempt_tready,
+
+  // Ethernet express receive
+  input  logic [NUM_PORTS-1:0][31:0]           eth_rx_express_tdata,
+  input  logic [NUM_PORTS-1:0][3:0]            eth_rx_express_tkeep,
+  input  logic [NUM_PORTS-1:0]                 eth_rx_express_tlast,
+  input  logic [NUM_PORTS-1:0]                 eth_rx_express_tuser,
+  input  logic [NUM_PORTS-1:0]                 eth_rx_express_tvalid,
+  output logic [NUM_PORTS-1:0]                 eth_rx_express_tready,
+
+  // Ethernet preemptable receive
+  input  logic [NUM_PORTS-1:0][31:0]           eth_rx_preempt_tdata,
+  input  logic [NUM_PORTS-1:0][3:0]            eth_rx_preempt_tkeep,
+  input  logic [NUM_PORTS-1:0]                 eth_rx_preempt_tlast,
+  input  logic [NUM_PORTS-1:0]                 eth_rx_preempt_tuser,
+  input  logic [NUM_PORTS-1:0]                 eth_rx_preempt_tvalid,
+  output logic [NUM_PORTS-1:0]                 eth_rx_preempt_tready,
+
+  // MAC merge hold request
+  output logic [NUM_PORTS-1:0]                 eth_hold_request,
+
+  // Host stream into the block
+  input  logic [31:0]                          host_in_tdata,
+  input  logic [3:0]                           host_in_tkeep,
+  input  logic                                 host_in_tlast,
+  input  logic                                 host_in_tvalid,
+  output logic                                 host_in_tready,
+
+  // Host stream out of the block
+  output logic [31:0]                          host_out_tdata,
+  output logic [3:0]                           host_out_tkeep,
+  output logic                                 host_out_tlast,
+  output logic                                 host_out_tvalid,
+  input  logic                                 host_out_tready,
+
+  // APB4 registers
+  input  logic                                 apb_psel,
+  input  logic                                 apb_penable,
+  input  logic                                 apb_pwrite,
+  input  logic [15:0]                          apb_paddr,
+  input  logic [31:0]                          apb_pwdata,
+  input  logic [3:0]                           apb_pstrb,
+  input  logic [2:0]                           apb_pprot,
+  output logic [31:0]                          apb_prdata,
+  output logic                                 apb_pready,
+  output logic                                 apb_pslverr,
+
+  // Time and pulse outputs, interrupt
+  output logic [31:0]                          time_ns,
+  output logic                                 pulse_out,
+  output logic                                 irq
+);
+
+  localparam int unsigned NUM_WINDOWS = 14;
+  localparam int unsigned NUM_TABLE_UNITS = 9;
+  localparam int unsigned NUM_REPORTERS = 10;
+  localparam int unsigned NUM_BUF_CLIENTS = 10;
+  localparam int unsigned NUM_IRQ = 16;
+
+  // Windows, table units, reporters and buffer clients with no unit behind them yet
+  localparam logic [NUM_WINDOWS-1:0] WINDOW_ABSENT = 14'b10_0111_0000_0001;
+  localparam logic [NUM_TABLE_UNITS-1:0] TABLE_ABSENT = 9'b0_0111_0000;
+  localparam logic [NUM_REPORTERS-1:0] REPORTER_ABSENT = 10'b10_0011_1000;
+  localparam logic [NUM_BUF_CLIENTS-1:0] CLIENT_ABSENT = 10'b10_0010_1110;
+  localparam logic [NUM_SOURCES-1:0] SOURCE_ABSENT = 6'b10_1110;
+  localparam logic [NUM_SINKS-1:0] SINK_ABSENT = 6'b00_1100;
+
+  // Unit boundaries
+  kgw_csr_if csr_windows [NUM_WINDOWS] ();
+  kgw_table_if table_units [NUM_TABLE_UNITS] ();
+  kgw_stat_if reporters [NUM_REPORTERS] ();
+  kgw_buf_if buf_clients [NUM_BUF_CLIENTS] ();
+  kgw_fabric_src_if sources [NUM_SOURCES] ();
+  kgw_fabric_sink_if sinks [NUM_SINKS] ();
+  kgw_time_if time_bus ();
+  kgw_cycle_if cycle [NUM_PORTS] ();
+  kgw_frer_gen_if frer_generate ();
+  kgw_frer_rec_if frer_contexts [NUM_RX_CONTEXTS] ();
+
+  // Init sweep
+  logic init_time_base;
+  logic init_can_ingress;
+  logic init_buf_mgr;
+  logic init_packer;
+  logic init_frer;
+  logic [NUM_PORTS-1:0] init_egress;
+  logic init_stats;
+  logic init_can_egress;
+  logic operational;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      operational <= 1'b0;
+    end else begin
+      operational <= init_time_base && init_can_ingress && init_buf_mgr && init_packer
+          && init_frer && (&init_egress) && init_stats && init_can_egress;
+    end
+  end
+
+  // Registers and table access
+  logic [NUM_IRQ-1:0] irq_sources;
+
+  assign irq_sources = '0;
+
+  kgw_regs #(
+    .NUM_WINDOWS(NUM_WINDOWS),
+    .NUM_TABLE_UNITS(NUM_TABLE_UNITS),
+    .NUM_IRQ(NUM_IRQ)
+  ) u_regs (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .apb_psel(apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pwrite(apb_pwrite),
+    .apb_paddr(apb_paddr),
+    .apb_pwdata(apb_pwdata),
+    .apb_pstrb(apb_pstrb),
+    .apb_pprot(apb_pprot),
+    .apb_prdata(apb_prdata),
+    .apb_pready(apb_pready),
+    .apb_pslverr(apb_pslverr),
+    .windows(csr_windows),
+    .table_units(table_units),
+    .irq_sources(irq_sources),
+    .irq(irq)
+  );
+
+  // Time base
+  kgw_time_base u_time_base (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_time_base),
+    .csr(csr_windows[1]),
+    .time_bus(time_bus),
+    .time_ns(time_ns),
+    .pulse_out(pulse_out)
+  );
+
+  // CAN ingress
+  kgw_can_ingress u_can_ingress (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_can_ingress),
+    .csr(csr_windows[2]),
+    .tables(table_units[0]),
+    .stat(reporters[0]),
+    .time_bus(time_bus),
+    .fabric(sources[SRC_CAN_INGRESS]),
+    .buffer(buf_clients[0]),
+    .can_rx_valid(can_rx_valid),
+    .can_rx_ready(can_rx_ready),
+    .can_rx_first(can_rx_first),
+    .can_rx_last(can_rx_last),
+    .can_rx_data(can_rx_data),
+    .can_rx_id(can_rx_id),
+    .can_rx_ide(can_rx_ide),
+    .can_rx_fdf(can_rx_fdf),
+    .can_rx_brs(can_rx_brs),
+    .can_rx_esi(can_rx_esi),
+    .can_rx_dlc(can_rx_dlc),
+    .can_rx_timestamp(can_rx_timestamp)
+  );
+
+  // Buffer manager
+  kgw_buf_mgr #(
+    .NUM_CLIENTS(NUM_BUF_CLIENTS)
+  ) u_buf_mgr (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_buf_mgr),
+    .csr(csr_windows[3]),
+    .tables(table_units[1]),
+    .clients(buf_clients)
+  );
+
+  // Cell fabric
+  kgw_cell_fabric u_cell_fabric (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sources(sources),
+    .sinks(sinks)
+  );
+
+  // Packer
+  kgw_packer u_packer (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_packer),
+    .csr(csr_windows[4]),
+    .tables(table_units[2]),
+    .stat(reporters[1]),
+    .time_bus(time_bus),
+    .fabric_in(sinks[SINK_PACKER]),
+    .fabric_out(sources[SRC_PACKER]),
+    .buffer(buf_clients[4]),
+    .cycle(cycle),
+    .frer(frer_generate)
+  );
+
+  // FRER
+  kgw_frer u_frer (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_frer),
+    .csr(csr_windows[5]),
+    .tables(table_units[3]),
+    .stat(reporters[2]),
+    .time_bus(time_bus),
+    .generate_port(frer_generate),
+    .contexts(frer_contexts)
+  );
+
+  // Egress schedulers
+  logic [NUM_PORTS-1:0][NUM_TC-1:0] gate_state;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress
+    kgw_egress_sched #(
+      .PORT(port)
+    ) u_egress_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_egress[port]),
+      .csr(csr_windows[6 + port]),
+      .tables(table_units[7 + port]),
+      .stat(reporters[7 + port]),
+      .time_bus(time_bus),
+      .fabric_in(sinks[SINK_ETH_EGRESS_A + port]),
+      .buffer(buf_clients[7 + port]),
+      .cycle(cycle[port]),
+      .tx_express_tdata(eth_tx_express_tdata[port]),
+      .tx_express_tkeep(eth_tx_express_tkeep[port]),
+      .tx_express_tlast(eth_tx_express_tlast[port]),
+      .tx_express_tvalid(eth_tx_express_tvalid[port]),
+      .tx_express_tready(eth_tx_express_tready[port]),
+      .tx_preempt_tdata(eth_tx_preempt_tdata[port]),
+      .tx_preempt_tkeep(eth_tx_preempt_tkeep[port]),
+      .tx_preempt_tlast(eth_tx_preempt_tlast[port]),
+      .tx_preempt_tvalid(eth_tx_preempt_tvalid[port]),
+      .tx_preempt_tready(eth_tx_preempt_tready[port]),
+      .hold_request(eth_hold_request[port]),
+      .gate_state(gate_state[port])
+    );
+  end
+
+  // CAN egress
+  kgw_can_egress u_can_egress (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_can_egress),
+    .csr(csr_windows[11]),
+    .stat(reporters[6]),
+    .time_bus(time_bus),
+    .fabric_in(sinks[SINK_CAN_EGRESS]),
+    .buffer(buf_clients[6]),
+    .can_tx_valid(can_tx_valid),
+    .can_tx_ready(can_tx_ready),
+    .can_tx_first(can_tx_first),
+    .can_tx_last(can_tx_last),
+    .can_tx_data(can_tx_data),
+    .can_tx_id(can_tx_id),
+    .can_tx_ide(can_tx_ide),
+    .can_tx_fdf(can_tx_fdf),
+    .can_tx_brs(can_tx_brs),
+    .can_tx_esi(can_tx_esi),
+    .can_tx_dlc(can_tx_dlc),
+    .can_tx_tag(can_tx_tag),
+    .can_tx_status_valid(can_tx_status_valid),
+    .can_tx_status_tag(can_tx_status_tag),
+    .can_tx_status_done(can_tx_status_done),
+    .can_tx_abort_request(can_tx_abort_request)
+  );
+
+  // Statistics
+  kgw_stats #(
+    .NUM_REPORTERS(NUM_REPORTERS)
+  ) u_stats (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_stats),
+    .csr(csr_windows[12]),
+    .reporters(reporters)
+  );
+
+  // Answer absent windows with an error
+  for (genvar window = 0; window < NUM_WINDOWS; window++) begin : g_window_absent
+    if (WINDOW_ABSENT[window]) begin : g_absent
+      logic answer;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          answer <= 1'b0;
+        end else begin
+          answer <= csr_windows[window].req_valid && !answer;
+        end
+      end
+
+      assign csr_windows[window].req_ready = !answer;
+      assign csr_windows[window].resp_valid = answer;
+      assign csr_windows[window].resp_error = 1'b1;
+      assign csr_windows[window].resp_rdata = '0;
+    end
+  end
+
+  // Refuse accesses to tables of absent units
+  for (genvar unit = 0; unit < NUM_TABLE_UNITS; unit++) begin : g_table_absent
+    if (TABLE_ABSENT[unit]) begin : g_absent
+      logic answer;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          answer <= 1'b0;
+        end else begin
+          answer <= table_units[unit].req_valid && !answer;
+        end
+      end
+
+      assign table_units[unit].req_ready = !answer;
+      assign table_units[unit].resp_valid = answer;
+      assign table_units[unit].resp_error = 1'b1;
+      assign table_units[unit].resp_data = '0;
+      assign table_units[unit].paused = table_units[unit].pause_request;
+    end
+  end
+
+  // Quiet reporters, buffer clients and fabric ports of absent units
+  for (genvar index = 0; index < NUM_REPORTERS; index++) begin : g_reporter_absent
+    if (REPORTER_ABSENT[index]) begin : g_absent
+      assign reporters[index].valid = 1'b0;
+      assign reporters[index].event_data = '0;
+    end
+  end
+
+  for (genvar index = 0; index < NUM_BUF_CLIENTS; index++) begin : g_client_absent
+    if (CLIENT_ABSENT[index]) begin : g_absent
+      assign buf_clients[index].alloc_valid = 1'b0;
+      assign buf_clients[index].alloc_account = '0;
+      assign buf_clients[index].write_valid = 1'b0;
+      assign buf_clients[index].write_handle = '0;
+      assign buf_clients[index].write_data = '0;
+      assign buf_clients[index].read_valid = 1'b0;
+      assign buf_clients[index].read_handle = '0;
+      assign buf_clients[index].link_write_valid = 1'b0;
+      assign buf_clients[index].link_write_handle = '0;
+      assign buf_clients[index].link_write_next = '0;
+      assign buf_clients[index].link_read_valid = 1'b0;
+      assign buf_clients[index].link_read_handle = '0;
+      assign buf_clients[index].free_valid = 1'b0;
+      assign buf_clients[index].free_handle = '0;
+    end
+  end
+
+  for (genvar index = 0; index < NUM_SOURCES; index++) begin : g_source_absent
+    if (SOURCE_ABSENT[index]) begin : g_absent
+      assign sources[index].valid = '0;
+      assign sources[index].flit = '0;
+    end
+  end
+
+  for (genvar index = 0; index < NUM_SINKS; index++) begin : g_sink_absent
+    if (SINK_ABSENT[index]) begin : g_absent
+      assign sinks[index].ready = '0;
+    end
+  end
+
+  // Keep recovery requests idle while no receive context exists
+  for (genvar index = 0; index < NUM_RX_CONTEXTS; index++) begin : g_context_absent
+    assign frer_contexts[index].req_valid = 1'b0;
+    assign frer_contexts[index].req_stream = '0;
+    assign frer_contexts[index].req_tagged = 1'b0;
+    assign frer_contexts[index].req_sequence = '0;
+  end
+
+  // Ports of units not yet present
+  assign eth_rx_express_tready = '0;
+  assign eth_rx_preempt_tready = '0;
+  assign host_in_tready = 1'b0;
+  assign host_out_tdata = '0;
+  assign host_out_tkeep = '0;
+  assign host_out_tlast = 1'b0;
+  assign host_out_tvalid = 1'b0;
+
+endmodule
