@@ -22,7 +22,7 @@ def enabled_units():
     return {line.split("#", 1)[0].strip() for line in lines} - {""}
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, find=False):
     copy = WORK / f"m{row['id']}"
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
@@ -46,6 +46,10 @@ def run_one(row, timeout):
     # Run the catching test on the copy
     build, test = row["test"].split()[0], row["test"]
     command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--test", build, "--timeout", str(timeout)]
+    if find:
+        # Run every test of the unit to find one that catches the fault
+        command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--only", build.split("/")[0] + "/",
+                   "--timeout", str(timeout)]
     result = subprocess.run(command, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     output = result.stdout
     if "BUILD-FAIL" in output:
@@ -57,6 +61,9 @@ def run_one(row, timeout):
         return row, "unreadable result", output
     passed, failed = (int(value) for value in counts[-1])
     if failed > 0:
+        if find:
+            catchers = sorted(set(re.findall(r"^FAIL\s+(\S+) seed", output, re.MULTILINE)))
+            return row, "killed by " + " ".join(catchers), output
         return row, "killed", output
     if passed > 0:
         return row, "survived", output
@@ -68,12 +75,19 @@ def main():
     parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--find", nargs="*", help="ids to run against every test of their unit")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     units = enabled_units()
     selected = [row for row in rows if args.all or row["unit"] in units]
+    if args.find is not None:
+        selected = [row for row in rows if row["id"] in args.find]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for row, outcome, _ in pool.map(lambda r: run_one(r, args.timeout, True), selected):
+                print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {outcome}", flush=True)
+        return 0
     waived = [row for row in selected if row["status"].startswith("waived")]
     selected = [row for row in selected if not row["status"].startswith("waived")]
     print(f"mutants: {len(selected)} to run, {len(waived)} waived, units {sorted(units)}", flush=True)
