@@ -1,0 +1,1 @@
+rtl/eth_ingress/kgw_eth_ingress_chk.sv
