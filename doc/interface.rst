@@ -651,4 +651,6 @@ Unit chapters
    interface/frer_gen
    interface/frer
    interface/egress_sched
+   interface/eth_ingress
+   interface/can_egress
    interface/stats

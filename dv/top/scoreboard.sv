@@ -1,0 +1,579 @@
+// Khondalite-GW scoreboard
+
+package kgw_scoreboard_pkg;
+  timeunit 1ns; timeprecision 1ps;
+  import kgw_ref_pkg::*;
+
+  localparam int TIME_RING = 65536;
+
+  // Linear time of recent clocks, to find the first clock that reached a time. The time_ns output is taken
+  // as the linear time of the clock in which it is sampled.
+  class kgw_time_track;
+    longint clock;
+    longint linear_ns;
+    longint ring[TIME_RING];
+    bit     started;
+
+    // Extend the 32-bit time output to 64 bits
+    function void update(bit [31:0] time_ns);
+      if (!started) begin
+        linear_ns = longint'(time_ns);
+        started = 1'b1;
+      end else begin
+        linear_ns += longint'(32'(time_ns - linear_ns[31:0]));
+      end
+      clock++;
+      ring[clock % TIME_RING] = linear_ns;
+    endfunction
+
+    // Restart after a reset of the block, whose time starts again
+    function void restart();
+      started = 1'b0;
+    endfunction
+
+    function longint extend(bit [31:0] time_ns);
+      return linear_ns - longint'(32'(linear_ns[31:0] - time_ns));
+    endfunction
+
+    // First clock whose time has reached time_ns; -1 when it lies outside the ring
+    function longint first_clock_at(longint time_ns);
+      longint k = clock;
+      if (ring[k % TIME_RING] < time_ns) return -1;
+      while (k > 1 && k > clock - TIME_RING + 1 && ring[(k - 1) % TIME_RING] >= time_ns) k--;
+      return k;
+    endfunction
+  endclass
+
+  // Frame seen on a transmit interface of a port
+  class kgw_tx_frame;
+    int           port;
+    bit           express;
+    byte unsigned data[$];
+    longint       offer_clock;
+    longint       offer_ns;
+    longint       first_clock;
+    longint       last_clock;
+    longint       last_ns;
+  endclass
+
+  // Expected container of one slot, kept until both copies are seen
+  class kgw_slot_record;
+    int           stream;
+    longint       container_time;
+    bit [15:0]    sequence_number;
+    bit [1:0]     seen;
+    bit [1:0]     mask;
+    ref_container copies[NUM_PORTS];
+    ref_selection selection;
+  endclass
+
+  class kgw_scoreboard;
+    ref_classifier classifier;
+    ref_packer     packer;
+    ref_calendar   calendars[NUM_PORTS][$];
+    ref_schedule   schedules[NUM_PORTS][$];
+    ref_sequencer  sequencer;
+    ref_counters   counters;
+    kgw_time_track time_track;
+
+    // Timing that the design states and the tests program
+    // Stated worst-case intake time (501 clocks) plus ten clocks for the fabric and the tail flits
+    longint        intake_max_ns = 1533;
+    longint        snapshot_delay_max_ns = 3000;
+    int            byte_time = 8;
+    longint        lead_ns = 10000;
+    int            offer_limit_clocks = 8;
+
+    // Next slot expected per stream
+    longint        next_slot_ns[NUM_STREAMS];
+    bit            listed[NUM_STREAMS];
+    kgw_slot_record slots[string];
+    bit            first_cycle_open[NUM_STREAMS];
+
+    // Results
+    int            errors;
+    int            frames_accepted;
+    int            frames_in[NUM_CAN];
+    int            containers_built[NUM_STREAMS];
+    int            empty_built[NUM_STREAMS];
+    int            frames_dropped;
+    int            containers_seen[NUM_PORTS];
+    int            records_seen;
+    int            empty_seen;
+    int            ambiguous_taken;
+    longint        latency_max_ns[NUM_STREAMS];
+    longint        latency_max_all_ns;
+    int            offer_clocks_max;
+    int            offer_clocks_max_shared;
+    int            offers_checked;
+    int            guard_checked;
+    kgw_tx_frame   last_express[NUM_PORTS];
+    ref_container  last_model[NUM_PORTS];
+    ref_frame      forwarded[$];
+    int            verbose = 1;
+
+    function new(kgw_time_track time_track);
+      this.time_track = time_track;
+      classifier = new();
+      packer = new();
+      sequencer = new();
+      counters = new();
+      foreach (next_slot_ns[s]) next_slot_ns[s] = -1;
+    endfunction
+
+    // A reset of the block empties every queue, table and schedule
+    function void reset_block();
+      classifier = new();
+      packer = new();
+      sequencer = new();
+      counters = new();
+      foreach (calendars[p]) begin
+        calendars[p].delete();
+        schedules[p].delete();
+        last_express[p] = null;
+      end
+      foreach (next_slot_ns[s]) begin
+        next_slot_ns[s] = -1;
+        listed[s] = 1'b0;
+        first_cycle_open[s] = 1'b0;
+      end
+      slots.delete();
+      forwarded.delete();
+      foreach (frames_in[c]) frames_in[c] = 0;
+      foreach (containers_built[s]) begin
+        containers_built[s] = 0;
+        empty_built[s] = 0;
+      end
+    endfunction
+
+    function void error(string what);
+      errors++;
+      $display("ERROR scoreboard: %s at %0t", what, $realtime);
+    endfunction
+
+    // A configuration change of a port takes effect at from_ns, its adjusted base time. After the first
+    // change the packer chapter lets the counter start either with cycle 0 or with the next cycle, so both
+    // are taken for the first container of each stream.
+    function void add_epoch(int port, ref_calendar calendar, ref_schedule schedule, bit first_change);
+      longint from_ns = schedule.base_time;
+      calendar.from_ns = from_ns;
+      calendar.port = port;
+      schedule.from_ns = from_ns;
+      calendars[port].push_back(calendar);
+      schedules[port].push_back(schedule);
+      foreach (calendar.stream[i]) listed[calendar.stream[i]] = 1'b1;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (!listed[s]) continue;
+        if (next_slot_ns[s] < 0 || next_slot_ns[s] >= from_ns) begin
+          next_slot_ns[s] = slot_after(s, from_ns - 1);
+          first_cycle_open[s] = first_change && next_slot_ns[s] >= 0;
+        end
+      end
+    endfunction
+
+    function ref_schedule schedule_at(int port, longint time_ns);
+      ref_schedule found;
+      foreach (schedules[port][i]) if (schedules[port][i].from_ns <= time_ns) found = schedules[port][i];
+      return found;
+    endfunction
+
+    function longint epoch_end(ref_calendar epochs[$], int index);
+      return (index + 1 < epochs.size()) ? epochs[index+1].from_ns : 64'h7FFF_FFFF_FFFF_FFFF;
+    endfunction
+
+    // First slot of a stream after time_ns, over every port and configuration
+    function longint slot_after(int stream, longint time_ns);
+      longint best = -1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        foreach (calendars[p][e]) begin
+          ref_calendar calendar = calendars[p][e];
+          longint from_ns = (time_ns + 1 > calendar.from_ns) ? time_ns + 1 : calendar.from_ns;
+          longint to_ns = epoch_end(calendars[p], e);
+          ref_slot found[$];
+          if (from_ns >= to_ns || calendar.cycle_time <= 0) continue;
+          if (to_ns > from_ns + 2 * calendar.cycle_time + 1) to_ns = from_ns + 2 * calendar.cycle_time + 1;
+          calendar.slots(from_ns, to_ns, found);
+          foreach (found[i]) begin
+            if (found[i].stream == stream) begin
+              if (best < 0 || found[i].container_time < best) best = found[i].container_time;
+              break;
+            end
+          end
+        end
+      end
+      return best;
+    endfunction
+
+    // Lead of the calendar in force for a container time
+    function longint lead_at(longint container_time);
+      longint lead = lead_ns;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        foreach (calendars[p][e]) if (calendars[p][e].from_ns <= container_time) lead = calendars[p][e].lead;
+      end
+      return lead;
+    endfunction
+
+    // Gate spans of a port between two times, each configuration cut at the next one's base time
+    function void port_spans(int port, longint from_ns, longint to_ns, ref gate_span_t result[$]);
+      foreach (schedules[port][e]) begin
+        ref_schedule schedule = schedules[port][e];
+        longint epoch_from = schedule.from_ns;
+        longint epoch_to = (e + 1 < schedules[port].size()) ? schedules[port][e+1].from_ns : 64'h7FFF_FFFF_FFFF_FFFF;
+        longint low = (from_ns > epoch_from) ? from_ns : epoch_from;
+        longint high = (to_ns < epoch_to) ? to_ns : epoch_to;
+        longint cycle;
+        if (low >= high || schedule.cycle_time <= 0) continue;
+        cycle = (low > schedule.base_time) ? (low - schedule.base_time) / schedule.cycle_time : 0;
+        for (longint start = schedule.base_time + cycle * schedule.cycle_time; start < high;
+             start += schedule.cycle_time) begin
+          gate_span_t cycle_spans[$];
+          schedule.spans(start, cycle_spans);
+          foreach (cycle_spans[i]) begin
+            gate_span_t span = cycle_spans[i];
+            if (span.end_ns <= low || span.start_ns >= high) continue;
+            if (span.end_ns > epoch_to) span.end_ns = epoch_to;
+            result.push_back(span);
+          end
+        end
+      end
+    endfunction
+
+    // Open window of class tc around a time: returns 0 when the gate is closed then
+    function bit window_at(int port, int tc, longint time_ns, output longint open_ns, output longint close_ns);
+      gate_span_t spans_list[$];
+      int at = -1;
+      ref_schedule schedule = schedule_at(port, time_ns);
+      longint reach = (schedule != null) ? 2 * schedule.cycle_time : 0;
+      open_ns = -1;
+      close_ns = -1;
+      if (schedule == null) return 1'b0;
+      port_spans(port, time_ns - reach, time_ns + reach, spans_list);
+      foreach (spans_list[i]) if (spans_list[i].start_ns <= time_ns && spans_list[i].end_ns > time_ns) at = i;
+      if (at < 0 || !spans_list[at].gates[tc]) return 1'b0;
+      open_ns = spans_list[at].start_ns;
+      for (int i = at - 1; i >= 0 && spans_list[i].gates[tc] && spans_list[i].end_ns == open_ns; i--) begin
+        open_ns = spans_list[i].start_ns;
+      end
+      close_ns = spans_list[at].end_ns;
+      for (int i = at + 1; i < spans_list.size() && spans_list[i].gates[tc] && spans_list[i].start_ns == close_ns; i++) begin
+        close_ns = spans_list[i].end_ns;
+      end
+      return 1'b1;
+    endfunction
+
+    // Hold level changes of a port between two times, each due at its entry start less its advance
+    function void hold_changes(int port, longint from_ns, longint to_ns, ref longint times[$], ref bit levels[$]);
+      gate_span_t spans_list[$];
+      longint event_times[$];
+      bit event_levels[$];
+      bit level = 1'b0;
+      ref_schedule helper = new();
+      port_spans(port, from_ns, to_ns + 10 * 1000000, spans_list);
+      foreach (spans_list[i]) begin
+        if (spans_list[i].operation == GATE_SET) continue;
+        event_times.push_back(spans_list[i].start_ns - spans_list[i].advance);
+        event_levels.push_back(spans_list[i].operation == GATE_SET_AND_HOLD);
+      end
+      helper.sort_events(event_times, event_levels);
+      foreach (event_times[i]) begin
+        if (event_times[i] >= to_ns) break;
+        if (event_levels[i] != level && event_times[i] >= from_ns) begin
+          times.push_back(event_times[i]);
+          levels.push_back(event_levels[i]);
+        end
+        level = event_levels[i];
+      end
+    endfunction
+
+    // Every frame the controller handed over
+    function void can_accepted(ref_frame frame);
+      frames_accepted++;
+      classifier.classify(frame);
+      if (frame.drop != DROP_NONE) begin
+        frames_dropped++;
+        counters.count_channel(frame.channel, int'(frame.drop));
+        if (frame.drop == DROP_POLICED && frame.stream >= 0) counters.count_stream(frame.stream, int'(frame.drop));
+        if (verbose > 1) $display("scoreboard: %s dropped, reason %0d", frame.describe(), frame.drop);
+        return;
+      end
+      frames_in[frame.channel]++;
+      if (frame.stream >= 0) packer.enqueue(frame);
+      if (frame.forward_mask != 0) forwarded.push_back(frame);
+    endfunction
+
+    function string slot_key(int stream, longint container_time);
+      return $sformatf("%0d@%0d", stream, container_time);
+    endfunction
+
+    // Same frame in the model and in a container: the channel, ID and timestamp name it
+    function bit same_frame(ref_frame model, ref_frame seen);
+      return model.channel == seen.channel && model.id == seen.id && model.ide == seen.ide
+             && model.timestamp == seen.timestamp;
+    endfunction
+
+    // Eligible prefix of each queue: certain records, plus uncertain ones the container shows were taken
+    function void eligible_counts(int stream, longint fire_ns, ref_container seen, output int eligible[NUM_CAN],
+                                  output int uncertain);
+      uncertain = 0;
+      for (int c = 0; c < NUM_CAN; c++) begin
+        ref_frame frames[$] = packer.queue[stream * NUM_CAN + c];
+        eligible[c] = 0;
+        foreach (frames[i]) begin
+          if (frames[i].handover_ns + intake_max_ns < fire_ns) begin
+            eligible[c] = i + 1;
+          end else if (frames[i].handover_ns <= fire_ns + snapshot_delay_max_ns) begin
+            foreach (seen.records[r]) begin
+              if (same_frame(frames[i], seen.records[r])) begin
+                eligible[c] = i + 1;
+                uncertain++;
+              end
+            end
+          end
+        end
+      end
+    endfunction
+
+    // A container seen on a port's express interface
+    function void express_frame(kgw_tx_frame frame);
+      ref_container seen = new();
+      kgw_slot_record slot;
+      string key;
+      string problem;
+      last_model[frame.port] = null;
+      if (!seen.parse(frame.data)) begin
+        error($sformatf("port %0d sent a frame of %0d bytes that is no container", frame.port, frame.data.size()));
+        return;
+      end
+      seen.port = frame.port;
+      containers_seen[frame.port]++;
+      if (!seen.parse_records(problem)) error($sformatf("port %0d container of stream %0d: %s", frame.port,
+                                                         seen.stream, problem));
+      key = slot_key(seen.stream, seen.container_time);
+      if (!slots.exists(key)) begin
+        if (!open_slot(seen, frame, key)) return;
+      end
+      slot = slots[key];
+      check_copy(slot, seen, frame);
+      check_offer(slot, frame);
+      last_express[frame.port] = frame;
+    endfunction
+
+    // First copy of a slot: check the slot is the next one due and predict the container
+    function bit open_slot(ref_container seen, kgw_tx_frame frame, string key);
+      kgw_slot_record slot = new();
+      int eligible[NUM_CAN];
+      int uncertain;
+      int s = seen.stream;
+      longint fire_ns = seen.container_time - lead_at(seen.container_time);
+      if (!listed[s]) begin
+        error($sformatf("container for stream %0d, which no calendar lists", s));
+        return 1'b0;
+      end
+      if (first_cycle_open[s] && next_slot_ns[s] >= 0 && seen.container_time > next_slot_ns[s]
+          && seen.container_time == slot_after(s, next_slot_ns[s])) begin
+        $display("scoreboard: stream %0d starts one slot after the first of its first schedule", s);
+        next_slot_ns[s] = seen.container_time;
+      end
+      first_cycle_open[s] = 1'b0;
+      if (next_slot_ns[s] >= 0 && seen.container_time != next_slot_ns[s]) begin
+        if (seen.container_time > next_slot_ns[s]) begin
+          error($sformatf("stream %0d missed its slot at %0d ns, next container has time %0d ns", s,
+                          next_slot_ns[s], seen.container_time));
+        end else begin
+          error($sformatf("stream %0d container time %0d ns is not the slot due at %0d ns", s,
+                          seen.container_time, next_slot_ns[s]));
+          return 1'b0;
+        end
+      end
+      next_slot_ns[s] = slot_after(s, seen.container_time);
+
+      eligible_counts(s, fire_ns, seen, eligible, uncertain);
+      ambiguous_taken += uncertain;
+
+      // Ages are taken at the firing time; the clock before the sequence request is not seen at the ports
+      slot.selection = packer.select(s, fire_ns, eligible);
+      foreach (slot.selection.expired[i]) begin
+        counters.count_stream(s, DROP_EXPIRED);
+        counters.count_channel(slot.selection.expired[i].channel, DROP_EXPIRED);
+      end
+      slot.stream = s;
+      slot.container_time = seen.container_time;
+      slot.sequence_number = sequencer.take(s);
+      slot.mask = packer.streams[s].port_mask;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (slot.mask[p]) slot.copies[p] = packer.container(s, p, slot.sequence_number, seen.container_time,
+                                                            slot.selection);
+      end
+      foreach (slot.selection.taken[i]) begin
+        slot.selection.taken[i].packed_done = 1'b1;
+        slot.selection.taken[i].container_time = seen.container_time;
+        slot.selection.taken[i].container_stream = s;
+      end
+      containers_built[s]++;
+      if (slot.selection.taken.size() == 0) begin
+        empty_seen++;
+        empty_built[s]++;
+      end
+      records_seen += slot.selection.taken.size();
+      slots[key] = slot;
+      if (verbose > 0) begin
+        $display("scoreboard: stream %0d slot %0d ns, %0d records (%0d uncertain), %0d expired, seq %0d", s,
+                 seen.container_time, slot.selection.taken.size(), uncertain, slot.selection.expired.size(),
+                 slot.sequence_number);
+      end
+      return 1'b1;
+    endfunction
+
+    // Compare a copy with the model byte for byte, and explain the first difference
+    function void check_copy(kgw_slot_record slot, ref_container seen, kgw_tx_frame frame);
+      ref_container want;
+      int p = frame.port;
+      if (!slot.mask[p]) begin
+        error($sformatf("stream %0d container on port %0d outside its port mask", slot.stream, p));
+        return;
+      end
+      if (slot.seen[p]) begin
+        error($sformatf("stream %0d slot %0d ns sent twice on port %0d", slot.stream, slot.container_time, p));
+        return;
+      end
+      slot.seen[p] = 1'b1;
+      want = slot.copies[p];
+      last_model[p] = want;
+      if (seen.bytes.size() != want.bytes.size()) begin
+        error($sformatf("stream %0d slot %0d ns port %0d: %0d bytes, model %0d (%0d records, model %0d)",
+                        slot.stream, slot.container_time, p, seen.bytes.size(), want.bytes.size(),
+                        seen.record_count, want.records.size()));
+        explain(seen, want);
+        return;
+      end
+      foreach (want.bytes[i]) begin
+        if (seen.bytes[i] != want.bytes[i]) begin
+          error($sformatf("stream %0d slot %0d ns port %0d: byte %0d is %02h, model %02h", slot.stream,
+                          slot.container_time, p, i, seen.bytes[i], want.bytes[i]));
+          explain(seen, want);
+          return;
+        end
+      end
+      foreach (slot.selection.taken[i]) begin
+        longint latency = frame.offer_ns - slot.selection.taken[i].handover_ns;
+        if (latency > latency_max_ns[slot.stream]) latency_max_ns[slot.stream] = latency;
+        if (latency > latency_max_all_ns) latency_max_all_ns = latency;
+      end
+    endfunction
+
+    function void explain(ref_container seen, ref_container want);
+      string problem;
+      $display("  seen: seq %0d, %0d records, %0d record bytes", seen.sequence_number, seen.record_count,
+               seen.record_bytes);
+      $display("  model: seq %0d, %0d records, %0d record bytes", want.sequence_number, want.records.size(),
+               want.record_bytes);
+      void'(seen.parse_records(problem));
+      for (int i = 0; i < seen.records.size() || i < want.records.size(); i++) begin
+        $display("  record %0d: seen %s, model %s", i,
+                 (i < seen.records.size()) ? seen.records[i].describe() : "-",
+                 (i < want.records.size()) ? want.records[i].describe() : "-");
+      end
+    endfunction
+
+    // Eight-clock rule and guard band on the express interface
+    function void check_offer(kgw_slot_record slot, kgw_tx_frame frame);
+      int p = frame.port;
+      int tc = packer.streams[slot.stream].tc;
+      longint open_ns = -1;
+      longint close_ns = -1;
+      longint reference_clock;
+      longint reference_ns;
+      bit shared;
+      int clocks;
+
+      if (!window_at(p, tc, frame.offer_ns, open_ns, close_ns)) begin
+        error($sformatf("port %0d container of stream %0d offered at %0d ns outside a window of class %0d", p,
+                        slot.stream, frame.offer_ns, tc));
+        return;
+      end
+
+      // Guard band: the frame ends on the wire before the gate closes
+      guard_checked++;
+      if (close_ns >= 0 && frame.offer_ns + wire_ns(frame.data.size(), byte_time) > close_ns) begin
+        error($sformatf("port %0d container of stream %0d offered at %0d ns runs past the close at %0d ns", p,
+                        slot.stream, frame.offer_ns, close_ns));
+      end
+
+      // Reference: gate opening or container time, or the previous container's last word in the window
+      reference_ns = (slot.container_time > open_ns) ? slot.container_time : open_ns;
+      reference_clock = time_track.first_clock_at(reference_ns);
+      shared = last_express[p] != null && last_express[p].last_ns >= open_ns;
+      if (shared && last_express[p].last_clock > reference_clock) reference_clock = last_express[p].last_clock;
+      if (reference_clock < 0) begin
+        error($sformatf("port %0d stream %0d: reference time %0d ns is out of reach", p, slot.stream,
+                        reference_ns));
+        return;
+      end
+      clocks = int'(frame.offer_clock - reference_clock);
+      offers_checked++;
+      if (shared) begin
+        if (clocks > offer_clocks_max_shared) offer_clocks_max_shared = clocks;
+      end else if (clocks > offer_clocks_max) begin
+        offer_clocks_max = clocks;
+      end
+      if (clocks > offer_limit_clocks) begin
+        error($sformatf("port %0d container of stream %0d offered %0d clocks after its %s (limit %0d)", p,
+                        slot.stream, clocks, shared ? "previous container's last word" : "gate opening",
+                        offer_limit_clocks));
+      end
+      if (clocks < 0) begin
+        error($sformatf("port %0d container of stream %0d offered %0d clocks before its %s", p, slot.stream,
+                        -clocks, shared ? "previous container ended" : "gate opening or container time"));
+      end
+    endfunction
+
+    // Every slot due up to a time was seen on every port of its stream
+    function void check_slots_until(longint deadline_ns);
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (!listed[s] || packer.streams[s].port_mask == 0) continue;
+        if (next_slot_ns[s] >= 0 && next_slot_ns[s] < deadline_ns) begin
+          error($sformatf("stream %0d: no container for the slot at %0d ns", s, next_slot_ns[s]));
+        end
+      end
+      foreach (slots[key]) begin
+        kgw_slot_record slot = slots[key];
+        if (slot.seen != slot.mask && slot.container_time < deadline_ns) begin
+          error($sformatf("stream %0d slot %0d ns: copies seen on ports %b, mask %b", slot.stream,
+                          slot.container_time, slot.seen, slot.mask));
+        end
+      end
+    endfunction
+
+    // Frames of a stream still queued that were handed over well before a time
+    function int overdue(int stream, longint before_ns);
+      int count = 0;
+      for (int c = 0; c < NUM_CAN; c++) begin
+        foreach (packer.queue[stream * NUM_CAN + c][i]) begin
+          if (packer.queue[stream * NUM_CAN + c][i].handover_ns < before_ns) count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // Slots of a stream that have fired but whose container has not been seen yet
+    function int slots_pending(int stream, longint now_ns);
+      int count = 0;
+      longint at = next_slot_ns[stream];
+      while (at >= 0 && at - lead_at(at) <= now_ns && count < 8) begin
+        count++;
+        at = slot_after(stream, at);
+      end
+      return count;
+    endfunction
+
+    function void summary();
+      $display("scoreboard: %0d CAN frames accepted, %0d dropped, %0d records in %0d+%0d containers, %0d empty",
+               frames_accepted, frames_dropped, records_seen, containers_seen[0], containers_seen[1], empty_seen);
+      $display("scoreboard: offers checked %0d, worst %0d clocks after a gate opening, %0d after a previous container",
+               offers_checked, offer_clocks_max, offer_clocks_max_shared);
+      $display("scoreboard: worst CAN-to-container latency %0d ns, %0d records placed by the container",
+               latency_max_all_ns, ambiguous_taken);
+    endfunction
+  endclass
+
+endpackage

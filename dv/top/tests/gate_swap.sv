@@ -1,0 +1,78 @@
+// Gate-list and calendar swap at a programmed base time
+
+task automatic test_gate_swap();
+  ref_stream entry;
+  ref_gate_entry first[$];
+  ref_gate_entry second[$];
+  longint cycle = 125000;
+  longint lead = 10000;
+  longint hold_advance = 2000;
+  longint release_advance = 1000;
+  longint first_offsets[$] = '{20000, 25000, 117000};
+  longint second_offsets[$] = '{3000, 10000, 117000};
+  int streams[$] = '{50, 51, 52};
+  longint none[$];
+  int no_streams[$];
+  longint start_base;
+  longint base;
+  longint swap_base;
+  longint adjusted;
+  $display("gate_swap: hold and release schedule, then a swap whose new list closes class 7 at its base time");
+  $display("gate_swap: no preemptable traffic is applied, because the block has no host port yet");
+  bring_up();
+  watchdog_clocks = 3_000_000;
+
+  foreach (streams[i]) begin
+    entry = make_stream(streams[i], 2'b01);
+    set_stream(streams[i], entry);
+  end
+  set_channel_default(0, stream_action(50));
+  set_channel_default(1, stream_action(51));
+  add_exact_rule(2, 1'b0, 29'h052, stream_action(52));
+  table_commit();
+
+  // First list: class 7 windows at 20 us and at the cycle end, each held, released in between
+  first.push_back(gate(20000, 8'h7F));
+  first.push_back(gate(20000, 8'h80, GATE_SET_AND_HOLD));
+  first.push_back(gate(75000, 8'h7F, GATE_SET_AND_RELEASE));
+  first.push_back(gate(10000, 8'h80, GATE_SET_AND_HOLD));
+
+  // Second list: class 6 only at its start, held, then class 7, then released
+  second.push_back(gate(3000, 8'h40, GATE_SET_AND_HOLD));
+  second.push_back(gate(27000, 8'h80));
+  second.push_back(gate(95000, 8'h3F, GATE_SET_AND_RELEASE));
+
+  set_calendar(0, none, no_streams);
+  set_schedule(0, first, cycle, time_track.linear_ns + 100000, lead, hold_advance, release_advance, start_base);
+  wait_until_ns(start_base + 1000);
+  set_calendar(0, first_offsets, streams);
+  set_schedule(0, first, cycle, start_base, lead, hold_advance, release_advance, base);
+
+  u_can.bus[0].set_rates(1.0e6, 5.0e6);
+  u_can.bus[1].set_rates(1.0e6, 5.0e6);
+  u_can.bus[0].add_periodic_load(50.0, 29'h100, 4, 1'b0, 50);
+  u_can.bus[1].add_periodic_load(50.0, 29'h180, 4, 1'b0, 50);
+  u_can.bus[0].start();
+  u_can.bus[1].start();
+
+  // Arm the swap with a base time on a cycle boundary three cycles ahead
+  wait_until_ns(base + cycle + 50000);
+  swap_base = base + 4 * cycle;
+  set_calendar(0, second_offsets, streams);
+  set_schedule(0, second, cycle, swap_base, lead, hold_advance + 500, release_advance + 500, adjusted);
+  if (adjusted != swap_base) error($sformatf("gate_swap: base %0d ns adjusted to %0d ns", swap_base, adjusted));
+
+  // Fill stream 52 so that its last slot before the swap carries a full container that cannot end before it
+  // Frames are spaced so that the intake buffer of two largest frames never fills
+  wait_until_ns(swap_base - 8000 - lead - 50000);
+  $display("gate_swap: handing over 24 long frames for the slot at %0d ns", swap_base - 8000);
+  for (int i = 0; i < 24; i++) begin
+    can_frame frame = make_can_frame(2, 29'h052, 1'b0, 1'b1, 4'd15);
+    u_can.bus[2].controller.on_receive(frame);
+    wait_ns(600);
+  end
+
+  wait_until_ns(swap_base + 3 * cycle);
+  sb.check_slots_until(swap_base + 2 * cycle + 50000);
+  check_hold(0, start_base, swap_base + 2 * cycle + 100000);
+endtask
