@@ -1,0 +1,280 @@
+Unpacker
+========
+
+The unpacker (``kgw_unpacker``) turns received containers into CAN records
+for CAN egress. Ethernet ingress A and B deliver each container that passed
+FRER recovery as one packet on the scheduled virtual channel. The unpacker
+reads the container's cells twice. The first pass checks the header and walks
+the record lengths. A container with a fault is discarded whole with one drop
+reason and produces no CAN output. The second pass writes one CAN record per
+destination channel, as given by the stream's receive map, into newly
+allocated cells and sends each one to CAN egress. The container's cells are
+freed after the second pass.
+
+Ports
+-----
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous reset
+   * - ``operational``
+     - in
+     - Block out of init. Before it, ``fabric_in.ready`` and
+       ``csr.req_ready`` are low
+   * - ``init_done``
+     - out
+     - High once the receive map has been cleared, 256 clocks after reset
+   * - ``csr``
+     - ``kgw_csr_if.unit``
+     - Register window 10
+   * - ``tables``
+     - ``kgw_table_if.unit``
+     - Receive map (``TABLE_RX_MAP``) and the commit pause
+   * - ``stat``
+     - ``kgw_stat_if.reporter``
+     - Statistics events
+   * - ``time_bus``
+     - ``kgw_time_if.sink``
+     - Not used. Launch times come from the container time
+   * - ``fabric_in``
+     - ``kgw_fabric_sink_if.consumer``
+     - Containers, head descriptor ``desc_unpacker_t``. Only the
+       scheduled lane is taken, and the best-effort lane's ``ready`` is
+       always low
+   * - ``fabric_out``
+     - ``kgw_fabric_src_if.producer``
+     - CAN records to ``SINK_CAN_EGRESS`` on the scheduled lane, head
+       descriptor ``desc_can_egress_t``. The best-effort lane is never used
+   * - ``buffer``
+     - ``kgw_buf_if.client``
+     - Allocations, cell writes and reads, and frees. The link RAM is not
+       used
+
+Intake
+------
+
+A container is taken as one packet. The descriptor of the head flit gives the
+frame length in bytes without FCS (``length``), the stream, the receiving
+port and the sequence number. The frame bytes sit in the cells in flit order,
+byte *k* at bits [8k+7:8k] of cell *k* / 32, with the layout of the block
+conventions. The unpacker takes one container at a time. It lowers
+``fabric_in.ready`` from the tail flit until the container's cells are freed.
+
+The stream that selects the receive map entry and the counters is the
+descriptor's ``stream``. The stream handle byte of the header is not read.
+
+First pass: checks
+------------------
+
+The checks below run in this order, and the first one that fails gives the
+drop reason. *L* is the descriptor's frame length and *R* is the record bytes
+field (bytes 28 and 29, big-endian).
+
+#. The version byte (byte 24) must be 1. Otherwise the reason is
+   ``DROP_BAD_VERSION``.
+#. *R* must be at most 1,476 and a multiple of 4, and the frame must end
+   where the records end. This means *L* = 40 + *R*, or *L* = 60 when
+   40 + *R* is below 60 (the frame was padded to the 60-byte minimum).
+   Otherwise the reason is ``DROP_BAD_LENGTH``. For example, with
+   *R* = 12 the frame must be exactly 60 bytes, and a 64-byte frame is
+   refused.
+#. The records are walked from byte 40. For the record at offset *p*
+   (0 to *R* - 1) with length byte *n*:
+
+   * if *n* is larger than *R* - *p*, the reason is ``DROP_TRUNCATED``,
+   * otherwise, if *n* differs from ``record_bytes(DLC, FDF)`` of the
+     record's own DLC and FDF bits, the reason is ``DROP_BAD_DLC``,
+   * otherwise the walk goes on at *p* + *n*.
+
+   The walk stops at the first record with a fault, so a record later in
+   the container is not looked at.
+#. The number of records found by the walk must equal the record count
+   (byte 27). Otherwise the reason is ``DROP_BAD_COUNT``. A container with
+   *R* = 0 must have a count of 0.
+
+Note that, because the walk stops at the first faulty record, a DLC fault in
+an earlier record wins over a truncated last record. A truncated last record
+always wins over the count mismatch it causes.
+
+A frame shorter than 40 bytes is always discarded, with
+``DROP_BAD_VERSION`` or ``DROP_BAD_LENGTH`` depending on the cell bytes after
+the frame. Nothing else is checked. The addresses, the tags, the EtherTypes, the flags,
+the reserved bytes, the channel field and the reserved bits of a record, and
+the padding are passed over. The first pass takes about one clock per record
+plus the read latency of each cell.
+
+Second pass: fan-out
+--------------------
+
+The receive map entry of the stream is read once per container, before the
+first pass. If the container passed the checks, the entry is enabled, its
+channel mask is not zero and *R* is not zero, the second pass runs. Otherwise
+no copy is made and the cells are freed at once.
+
+For every record in container order, one copy is made for every channel set
+in the mask, lowest channel first. A copy is the record's *n* bytes placed
+from byte 0 of ``ceil(n / 32)`` new cells (one to three). Byte 1 bits 7 to 5
+are replaced by the destination channel, and every other byte of the record
+is copied unchanged. The bytes of the last cell after the record are not
+specified. Cells are allocated on account = stream. Each cell is written
+before the flit that carries it is offered, and a copy travels as one packet
+with one flit per cell.
+
+.. list-table:: Descriptor of a copy (``desc_can_egress_t``)
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``launch_time``
+     - Low 32 bits of the container time (bytes 36 to 39, big-endian) plus
+       the stream's latency, modulo 2\ :sup:`32`
+   * - ``header.id``
+     - Record bytes 4 to 7, big-endian, low 29 bits
+   * - ``header.ide``, ``fdf``, ``brs``, ``esi``
+     - Record byte 1 bits 4, 3, 2 and 1
+   * - ``header.dlc``
+     - Record byte 2 bits 7 to 4
+   * - ``length``
+     - Record length *n* in bytes
+   * - ``channel``
+     - Destination channel
+   * - ``stream``
+     - Descriptor stream of the container
+   * - ``local_forward``
+     - 0
+   * - ``reserved``
+     - 0
+
+When an allocation for a copy is refused, that copy is dropped with
+``DROP_NO_BUFFER``. Its cells that were granted are written and then freed,
+and nothing of it is sent. The other copies of the record and the rest of the
+container proceed as usual.
+
+One cell is requested per clock while the buffer accepts. A container of 123
+twelve-byte records for six channels (738 copies) is requested in 738
+consecutive clocks when nothing is back-pressured. This was measured by the
+``max_fanout`` unit test. When a copy spans more than one cell, the walk needs
+one extra clock at each cell boundary of the container, so with a single
+channel copies of more than 32 bytes are requested at about one cell every
+two clocks.
+
+Receive map
+-----------
+
+The receive map (``TABLE_RX_MAP``) has 256 entries, indexed by stream. The
+init sweep clears every entry, so every stream starts disabled.
+
+.. list-table:: Receive map entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 5:0
+     - ``channel_mask``
+     - Bit *c* sends a copy of every record to CAN channel *c*
+   * - 8
+     - ``enable``
+     - 0 discards the records of the stream's valid containers
+   * - 63:32
+     - ``latency_ns``
+     - Added to the container time to give the launch time
+   * - others
+     - reserved
+     - Ignored on write, read as 0
+
+A table request for another table or an index above 255 is answered with
+``resp_error`` and changes nothing. Requests are answered one clock after
+they are accepted, and one request is taken at a time.
+
+The map lookup and table requests share one RAM port. In a clock where a
+lookup is made, ``tables.req_ready`` is low. A write changes the entry for
+containers whose lookup comes later. During a commit the unit raises
+``paused`` in the clock after ``pause_request`` unless a lookup is being
+completed, in which case it follows one clock later. No lookup starts while
+``pause_request`` is high, and a container that finished its intake waits
+for the commit to end.
+
+Statistics
+----------
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Counter
+     - Set and index
+     - Event
+   * - ``STAT_FRAMES_IN``
+     - Stream set (stream), then port set (port)
+     - Container passed the checks
+   * - ``DROP_BAD_VERSION`` to ``DROP_TRUNCATED``
+     - Stream set (stream), then port set (port)
+     - Container discarded, with its one reason
+   * - ``DROP_NO_BUFFER``
+     - Stream set (stream), then channel set (channel)
+     - Copy dropped for a refused allocation
+
+Events wait in a four-entry queue. A source of events stalls while the queue
+is full, so no event is lost.
+
+Registers
+---------
+
+Offsets are 32-bit word offsets in window 10. Every register is read-only. A
+write, or an access to an unmapped offset, is answered with ``resp_error``.
+Every access is answered in the clock after it is accepted. The counters wrap
+at 2\ :sup:`32`.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Description
+   * - 0x000
+     - ``STATUS``
+     - 0
+     - Bit 0 a container is being checked, fanned out or freed, bit 1
+       copies are still being written or sent
+   * - 0x001
+     - ``CONTAINERS``
+     - 0
+     - Containers that passed the checks
+   * - 0x002
+     - ``DISCARDED``
+     - 0
+     - Containers discarded by the checks
+   * - 0x003
+     - ``COPIES``
+     - 0
+     - Copies queued for sending
+   * - 0x004
+     - ``NO_BUFFER``
+     - 0
+     - Copies dropped for a refused allocation
+
+Reset and shared resources
+--------------------------
+
+A reset drops the container and the copies in progress without freeing their
+cells, because the buffer manager is reset with the block. The free port is
+shared by the frees of a dropped copy and the frees of the container. A
+dropped copy's frees go first, except that a container free already offered is
+held until it is accepted.
+
+Limits
+------
+
+* A container is kept to its first 64 cells. Further flits of the packet are
+  accepted and their cells are never freed. A frame of at most 1,518 bytes
+  uses 48 cells.
+* Containers are processed one at a time. A container's intake waits until
+  the previous container's cells are freed, but its copies may still be in
+  the send queue.

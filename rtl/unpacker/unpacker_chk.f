@@ -1,0 +1,1 @@
+rtl/unpacker/kgw_unpacker_chk.sv
