@@ -652,5 +652,6 @@ Unit chapters
    interface/frer
    interface/egress_sched
    interface/eth_ingress
+   interface/unpacker
    interface/can_egress
    interface/stats
