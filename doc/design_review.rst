@@ -23,34 +23,34 @@ that none does yet.
      - High
      - A stream is listed only in the calendar of the lowest port in its
        port mask, and both ports share cycle time and base time.
-     - Not yet covered
+     - ``packer/replicated``, top ``replication``
    * - 2
      - A slot at offset 0 with a 3 us lead fires a lead late, because the
        packer hears of cycle starts only as they happen.
      - High
      - The packer runs its own lead-shifted cycle counter from each port's
        cycle time and base time.
-     - Not yet covered
+     - ``packer/slot_timing``, top ``slot_lead``
    * - 3
      - An enqueue and a dequeue of one packer queue in adjacent clocks lose
        a frame or pack it twice.
      - High
      - One queue-state pipeline with forwarding serves both.
-     - Not yet covered
+     - ``packer/enqueue_race``
    * - 4
      - FRER marks a number as seen for a copy that a later check drops, so
        the good copy from the other port is discarded.
      - High
      - The recovery request is sent only for a frame that passed every
        other check, and the verdict waits for the reply.
-     - Not yet covered
+     - Not yet covered (Ethernet ingress is not built)
    * - 5
      - A host-bound packet stalled on credit keeps a container waiting at
        the same source.
      - Medium
      - One pending list per virtual channel at each producer, scheduled
        first, and a full best-effort list drops with "congested".
-     - Not yet covered
+     - ``cell_fabric/be_stall`` and ``can_ingress/congested``; the top-level case with a stalled host needs the host port
    * - 6
      - The head flit carries too little for the sink to queue a frame, so
        each dequeue or insert needs a dependent cell read, and local
@@ -58,14 +58,14 @@ that none does yet.
      - Medium
      - The head flit carries a sink-specific descriptor of 96 bits. A local
        forward is eligible on arrival and never late.
-     - Not yet covered
+     - ``can_egress/late_local``
    * - 7
      - The guard band and hold lookaheads cannot see a gate-list swap, so a
        frame runs past the new list's close and hold rises late.
      - High
      - While a swap is armed the lookaheads end the current entry at the
        adjusted base time and continue at the new bank's entry 0.
-     - Not yet covered
+     - ``egress_sched/swap_close``
    * - 8
      - A base time in the past is rounded to a boundary within the lead,
        so the calendar swap is already past and early slots are lost.
@@ -73,98 +73,98 @@ that none does yet.
      - The base time is adjusted to the first boundary at or after the
        arming's end plus the lead plus a stated margin, and the same time
        goes to the gate list and the calendar.
-     - Not yet covered
+     - ``egress_sched/past_base``
    * - 9
      - A walker or a register clear reads state outside the update pipeline
        and writes back a stale value.
      - High
      - Walkers and register accesses enter the same read-modify-write
        pipeline as traffic.
-     - Not yet covered
+     - ``frer/walker_pairs``, ``frer/register``, ``stats/read_clear_race``, ``can_ingress/walker_refresh``
    * - 10
      - After reset a MAC resumes mid-frame, or a controller returns a status
        for a frame handed over before reset.
      - High
      - Every receive input resynchronizes on a frame boundary, and CAN
        transmit handovers carry a tag that is checked.
-     - Not yet covered
+     - ``can_ingress/reset_resync``, ``can_egress/stale_after_reset``, ``egress_sched/reset_mid_frame``, top ``reset_traffic`` (the Ethernet receive inputs are not built)
    * - 11
      - A lowered reservation returns reserved cells to the shared pool,
        which then over-counts.
      - High
      - Each cell records its class, a free returns it to that class, and the
        pool counts free cells less unused reservations.
-     - Not yet covered
+     - ``buf_mgr/reservation_change``
    * - 12
      - 512 slots do not fit a 125 us cycle on the wire.
      - High
      - Slot count is bounded by wire time as well as by 512 entries, and
        the eight-clock rule is defined for a shared window.
-     - Not yet covered
+     - ``egress_sched/eight_clock``, top ``shared_window``
    * - 13
      - Building a container walks the link RAM and takes longer than the
        lead.
      - High
      - The packer keeps its own descriptor RAM with head prefetch and
        streams one word per clock. The lead covers two builds.
-     - Not yet covered
+     - ``packer/build_time``
    * - 14
      - The latency bound cannot hold when measured from the start of frame.
      - High
      - Latency is measured from the controller's handover, and the packing
        lead in the bound includes the worst-case intake time.
-     - Not yet covered
+     - Top ``isolation``, which fails (known issue)
    * - 15
      - One container carries more frames for a channel than its 32-entry
        transmit queue holds.
      - Medium
      - A per-channel backlog in the buffer feeds the sorted queue in
        arrival order.
-     - Not yet covered
+     - ``can_egress/same_id_order``
    * - 16
      - The stated test runs need hours of simulation.
      - Medium
      - Top-level tests share one build and run in parallel, and the mutant
        units get their own testbenches.
-     - Not yet covered
+     - The CI time and simulation speed in the README
    * - 17
      - A blocked CAN bus fills the one local-forwarding account, so
        forwarding between two healthy buses stops.
      - High
      - One local-forwarding account per destination channel, and a cap on
        each channel's transmit backlog.
-     - Not yet covered
+     - ``can_egress/backlog_cap``; no test yet of a babbling bus against local forwarding
    * - 18
      - A frame longer than its class's gate window never starts and blocks
        the class.
      - High
      - A maximum frame length per traffic class, checked at enqueue and at
        the queue head after a gate-list swap.
-     - Not yet covered
+     - ``egress_sched/oversize``
    * - 19
      - A forward time step makes FRER reset a stream and accept a duplicate,
        and makes fresh CAN records look expired.
      - High
      - Timeouts, refills and ages use a free-running count that is never
        stepped.
-     - Not yet covered
+     - ``packer/aging_expiry`` and ``frer/wrap_outage`` measure on the never-stepped count; no test yet applies a forward step during traffic
    * - 20
      - A container built a lead early leaves in the previous window of its
        class.
      - High
      - The egress descriptor carries the container time, and the scheduler
        does not select a container before it.
-     - Not yet covered
+     - ``egress_sched/container_time``
    * - 21
      - Frames waiting for a late launch fill the CAN transmit queue and
        delay an earlier launch behind them.
      - High
      - Frames not yet due wait outside the sorted queue. A due lower ID
        displaces the highest ID of a full queue.
-     - Not yet covered
+     - ``can_egress/case5``
    * - 22
      - A backward step of one second stops every gate and slot for a second.
      - High
      - After a step longer than one cycle the cycle position is recomputed
        and the gate list, the calendar and queued launch times follow.
-     - Not yet covered
+     - ``egress_sched/step_large``, ``packer/restart``, ``can_egress/step_shift``
