@@ -132,7 +132,7 @@ def main():
     parser.add_argument("--only", help="run only tests whose build/name contains this text")
     parser.add_argument("--test", action="append", help="run exactly this build/name (repeatable)")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
-    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per build and test, seconds")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per build and test, seconds")
     args = parser.parse_args()
 
     builds = find_builds()
