@@ -139,10 +139,6 @@ package kgw_ref_pkg;
     int           stream;
     bit [5:0]     forward_mask;
 
-    // Packing
-    bit           packed_done;
-    longint       container_time;
-    int           container_stream;
 
     function int data_length();
       return dlc_length(fdf, dlc);
@@ -756,21 +752,6 @@ package kgw_ref_pkg;
       end
     endfunction
 
-    // Time the gate of class tc next closes after a time inside an open span
-    function longint close_after(int tc, longint time_ns);
-      longint cycle = (time_ns > base_time) ? (time_ns - base_time) / cycle_time : 0;
-      for (longint start = base_time + cycle * cycle_time; start < time_ns + 4 * cycle_time; start += cycle_time) begin
-        gate_span_t cycle_spans[$];
-        spans(start, cycle_spans);
-        foreach (cycle_spans[i]) begin
-          if (cycle_spans[i].end_ns <= time_ns) continue;
-          if (!cycle_spans[i].gates[tc] && cycle_spans[i].start_ns >= time_ns) return cycle_spans[i].start_ns;
-          if (!cycle_spans[i].gates[tc] && cycle_spans[i].start_ns < time_ns) return time_ns;
-        end
-      end
-      return time_ns + 4 * cycle_time;
-    endfunction
-
     // Adjusted base time of an arming at t_arm
     function longint adjusted_base(longint admin_base, longint admin_cycle, longint t_arm, longint lead);
       longint limit = t_arm + lead + 4096;
@@ -802,8 +783,6 @@ package kgw_ref_pkg;
   class ref_counters;
     longint stream_drops[int];
     longint channel_drops[int];
-    longint port_drops[int];
-    longint stream_events[int];
 
     function void count_channel(int channel, int reason);
       int key = channel * 64 + reason;

@@ -404,11 +404,6 @@ package kgw_scoreboard_pkg;
         if (slot.mask[p]) slot.copies[p] = packer.container(s, p, slot.sequence_number, seen.container_time,
                                                             slot.selection);
       end
-      foreach (slot.selection.taken[i]) begin
-        slot.selection.taken[i].packed_done = 1'b1;
-        slot.selection.taken[i].container_time = seen.container_time;
-        slot.selection.taken[i].container_stream = s;
-      end
       containers_built[s]++;
       if (slot.selection.taken.size() == 0) begin
         empty_seen++;

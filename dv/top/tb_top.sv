@@ -939,6 +939,9 @@ module tb;
       "isolation": test_isolation();
       "reset_traffic": test_reset_traffic();
       "gate_swap": test_gate_swap();
+      "rx_path", "frer_links", "malformed", "can_egress_order", "time_step": begin
+        error($sformatf("test %s needs the receive path, which the block does not have yet", test_name));
+      end
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
