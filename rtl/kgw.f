@@ -19,5 +19,7 @@ rtl/if/kgw_time_if.sv
 -f rtl/packer/packer.f
 -f rtl/frer/frer.f
 -f rtl/egress_sched/egress_sched.f
+-f rtl/eth_ingress/eth_ingress.f
+-f rtl/unpacker/unpacker.f
 -f rtl/can_egress/can_egress.f
 rtl/top/kgw_top.sv

@@ -8,4 +8,6 @@
 -f rtl/packer/packer_chk.f
 -f rtl/frer/frer_chk.f
 -f rtl/egress_sched/egress_sched_chk.f
+-f rtl/eth_ingress/eth_ingress_chk.f
+-f rtl/unpacker/unpacker_chk.f
 -f rtl/can_egress/can_egress_chk.f

@@ -940,7 +940,7 @@ module tb;
       "reset_traffic": test_reset_traffic();
       "gate_swap": test_gate_swap();
       "rx_path", "frer_links", "malformed", "can_egress_order", "time_step": begin
-        error($sformatf("test %s needs the receive path, which the block does not have yet", test_name));
+        error($sformatf("test %s is not written yet", test_name));
       end
       default: error($sformatf("no test named %s", test_name));
     endcase

@@ -110,12 +110,12 @@ module kgw_top
   localparam int unsigned NUM_IRQ = 16;
 
   // Windows, table units, reporters and buffer clients with no unit behind them yet
-  localparam logic [NUM_WINDOWS-1:0] WINDOW_ABSENT = 14'b10_0111_0000_0001;
-  localparam logic [NUM_TABLE_UNITS-1:0] TABLE_ABSENT = 9'b0_0111_0000;
-  localparam logic [NUM_REPORTERS-1:0] REPORTER_ABSENT = 10'b10_0011_1000;
-  localparam logic [NUM_BUF_CLIENTS-1:0] CLIENT_ABSENT = 10'b10_0010_1110;
-  localparam logic [NUM_SOURCES-1:0] SOURCE_ABSENT = 6'b10_1110;
-  localparam logic [NUM_SINKS-1:0] SINK_ABSENT = 6'b00_1100;
+  localparam logic [NUM_WINDOWS-1:0] WINDOW_ABSENT = 14'b10_0000_0000_0001;
+  localparam logic [NUM_TABLE_UNITS-1:0] TABLE_ABSENT = 9'b0_0000_0000;
+  localparam logic [NUM_REPORTERS-1:0] REPORTER_ABSENT = 10'b10_0000_0000;
+  localparam logic [NUM_BUF_CLIENTS-1:0] CLIENT_ABSENT = 10'b10_0000_1000;
+  localparam logic [NUM_SOURCES-1:0] SOURCE_ABSENT = 6'b00_1000;
+  localparam logic [NUM_SINKS-1:0] SINK_ABSENT = 6'b00_1000;
 
   // Unit boundaries
   kgw_csr_if csr_windows [NUM_WINDOWS] ();
@@ -138,6 +138,8 @@ module kgw_top
   logic [NUM_PORTS-1:0] init_egress;
   logic init_stats;
   logic init_can_egress;
+  logic [NUM_PORTS-1:0] init_eth_ingress;
+  logic init_unpacker;
   logic operational;
 
   always_ff @(posedge clk) begin
@@ -145,7 +147,8 @@ module kgw_top
       operational <= 1'b0;
     end else begin
       operational <= init_time_base && init_can_ingress && init_buf_mgr && init_packer
-          && init_frer && (&init_egress) && init_stats && init_can_egress;
+          && init_frer && (&init_egress) && init_stats && init_can_egress
+          && (&init_eth_ingress) && init_unpacker;
     end
   end
 
@@ -301,6 +304,54 @@ module kgw_top
     );
   end
 
+  // Ethernet ingress
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_eth_ingress
+    kgw_eth_ingress #(
+      .PORT(port)
+    ) u_eth_ingress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_eth_ingress[port]),
+      .csr(csr_windows[8 + port]),
+      .tables(table_units[4 + port]),
+      .stat(reporters[3 + port]),
+      .time_bus(time_bus),
+      .fabric(sources[SRC_ETH_INGRESS_A + port]),
+      .buffer(buf_clients[1 + port]),
+      .frer_express(frer_contexts[2 * port]),
+      .frer_preempt(frer_contexts[2 * port + 1]),
+      .gate_state(gate_state[port]),
+      .rx_express_tdata(eth_rx_express_tdata[port]),
+      .rx_express_tkeep(eth_rx_express_tkeep[port]),
+      .rx_express_tlast(eth_rx_express_tlast[port]),
+      .rx_express_tuser(eth_rx_express_tuser[port]),
+      .rx_express_tvalid(eth_rx_express_tvalid[port]),
+      .rx_express_tready(eth_rx_express_tready[port]),
+      .rx_preempt_tdata(eth_rx_preempt_tdata[port]),
+      .rx_preempt_tkeep(eth_rx_preempt_tkeep[port]),
+      .rx_preempt_tlast(eth_rx_preempt_tlast[port]),
+      .rx_preempt_tuser(eth_rx_preempt_tuser[port]),
+      .rx_preempt_tvalid(eth_rx_preempt_tvalid[port]),
+      .rx_preempt_tready(eth_rx_preempt_tready[port])
+    );
+  end
+
+  // Unpacker
+  kgw_unpacker u_unpacker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_unpacker),
+    .csr(csr_windows[10]),
+    .tables(table_units[6]),
+    .stat(reporters[5]),
+    .time_bus(time_bus),
+    .fabric_in(sinks[SINK_UNPACKER]),
+    .fabric_out(sources[SRC_UNPACKER]),
+    .buffer(buf_clients[5])
+  );
+
   // CAN egress
   kgw_can_egress u_can_egress (
     .clk(clk),
@@ -423,17 +474,7 @@ module kgw_top
     end
   end
 
-  // Keep recovery requests idle while no receive context exists
-  for (genvar index = 0; index < NUM_RX_CONTEXTS; index++) begin : g_context_absent
-    assign frer_contexts[index].req_valid = 1'b0;
-    assign frer_contexts[index].req_stream = '0;
-    assign frer_contexts[index].req_tagged = 1'b0;
-    assign frer_contexts[index].req_sequence = '0;
-  end
-
   // Ports of units not yet present
-  assign eth_rx_express_tready = '0;
-  assign eth_rx_preempt_tready = '0;
   assign host_in_tready = 1'b0;
   assign host_out_tdata = '0;
   assign host_out_tkeep = '0;
