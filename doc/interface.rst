@@ -505,7 +505,7 @@ bank and take effect at a configuration change (egress scheduler chapter).
      - Packer
    * - 6, 7
      - Slot calendars, port A and B
-     - 2 x 512 (bank x 512 + entry)
+     - 512 each, in the admin bank (entry)
      - Packer
    * - 8
      - FRER streams

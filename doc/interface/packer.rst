@@ -92,9 +92,10 @@ Calendars and cycle counters
 Each port has two calendar banks of 512 entries. One bank is operating and the
 other is the admin bank. Table writes and reads of ``TABLE_CALENDAR_A`` (port
 A) and ``TABLE_CALENDAR_B`` (port B) always address the admin bank of that port,
-and each bank has its own length (0 to 512 entries). After reset both lengths
-are 0 and bank 0 is operating, so the first calendar is also written into the
-admin bank and brought in by an armed change.
+so the table index is the entry number 0 to 511 and never selects a bank. Each
+bank has its own length (0 to 512 entries). After reset both lengths are 0 and
+bank 0 is operating, so the first calendar is also written into the admin bank
+and brought in by an armed change, exactly as later calendars are.
 
 .. list-table:: Calendar entry (``TABLE_CALENDAR_A`` and ``TABLE_CALENDAR_B``, index 0 to 511)
    :header-rows: 1
@@ -132,8 +133,9 @@ the first slot can fire up to 80 clocks after the restart. Slots of a cycle that
 was already under way are not fired. Assert ``restart`` no earlier than the
 clock in which the stepped time is first seen on ``time_bus``, and no later
 than the next clock, or slots due in the skipped time can fire first. The
-counter stops while ``running`` is low or ``cycle_time`` is 0, and slots that
-have already fired are still built. ``next_cycle_time`` must not be 0.
+counter stops while ``running`` and ``change_armed`` are both low, or while
+``running`` is high and ``cycle_time`` is 0, and slots that have already fired
+are still built. ``next_cycle_time`` must not be 0.
 
 When ``change_armed`` is high, the counter swaps banks at
 ``next_base_time``. Every slot of the old bank whose time is before
@@ -146,6 +148,14 @@ the swap until ``change_armed`` falls. The calendar swap therefore comes one
 lead before the gate list swap. While ``change_armed`` is high, table writes
 to that port's calendar and writes to its admin length are refused with
 ``resp_error``.
+
+The first change after reset is armed while ``running`` is still low, because
+the timer raises ``running`` only when its gate list swaps. The counter runs on
+the armed change all the same. It waits until ``linear_ns`` + ``packing_lead``
+reaches ``next_base_time``, then swaps banks and starts the new bank's cycle 0
+at ``next_base_time`` as described above, so slots below the lead fire before
+``running`` rises. When ``running`` then rises together with the fall of
+``change_armed``, the counter carries on without a restart.
 
 A fired slot waits in a four-entry queue per port. When the queue is full the
 counter waits, so a slot can fire late but is never lost or repeated.
@@ -319,9 +329,9 @@ after the request is accepted.
      - ``STATUS``
      - RO
      - 0
-     - Bit 0 init done, bits 1 and 2 counter of port A and B running, bits 3
-       and 4 operating calendar bank of port A and B, bit 5 a slot is being
-       built.
+     - Bit 0 init done, bits 1 and 2 counter of port A and B running (also
+       while it waits for the swap of the first change), bits 3 and 4
+       operating calendar bank of port A and B, bit 5 a slot is being built.
    * - 0x001
      - ``SOURCE_MAC_A_LOW``
      - RW
@@ -470,9 +480,10 @@ of the queues, the calendar counters and the selection written from this
 document. Its tests cover enqueues in every clock around a slot's snapshot and
 removals, slots at offset 0 and below the lead (fire time and container time),
 a stream on both ports, full-container build time with both ports firing
-together, a calendar swap inside a cycle, aging and expiry, deficit carry-over,
-records that do not fit, empty containers, a restart after forward and
-backward steps, refused cells, register and table access with a commit pause,
+together, a calendar swap inside a cycle, the first change after reset with
+its slots below the lead firing before ``running`` rises, aging and expiry,
+deficit carry-over, records that do not fit, empty containers, a restart after
+forward and backward steps, refused cells, register and table access with a commit pause,
 reset in mid-traffic followed by a record and a register access in the first
 clock after init, and random traffic with back-pressure on every handshake.
 Place and route and sign-off timing at 333 MHz have not been run for this unit.

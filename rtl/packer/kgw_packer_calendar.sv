@@ -75,12 +75,14 @@ module kgw_packer_calendar
   logic [LINEAR_W-1:0] next_start;
   logic [LINEAR_W-1:0] due_time;
   logic [31:0]         own_cycle_time;
+  logic [LINEAR_W-1:0] own_base_time;
   logic [CAL_LENGTH_W-1:0] slot_index;
   logic [CAL_LENGTH_W-1:0] bank_length [2];
   stream_t             due_stream;
   time_t               due_offset;
   logic                swap_done;
   logic                armed;
+  logic                counting;
 
   logic                divider_start;
   logic                divider_done;
@@ -107,6 +109,11 @@ module kgw_packer_calendar
 
   // Treat a change as armed until this counter has swapped to it
   assign armed = change_armed && !swap_done;
+
+  // Count while the timer runs or a change is armed
+  // The timer raises running only at its gate list swap, a lead after the calendar swap, so the
+  // first change after reset is counted while running is still low.
+  assign counting = operational && (running ? (cycle_time != '0) : change_armed);
 
   assign admin_length = bank_length[!operating_bank];
   assign operating_length = bank_length[operating_bank];
@@ -161,13 +168,13 @@ module kgw_packer_calendar
     .clk(clk),
     .rst_n(rst_n),
     .start(divider_start),
-    .dividend(snapshot_time - base_time),
+    .dividend(snapshot_time - own_base_time),
     .divisor(own_cycle_time),
     .done(divider_done),
     .remainder(remainder)
   );
 
-  assign divider_start = (state == CAL_POSITION) && (snapshot_time > base_time);
+  assign divider_start = (state == CAL_POSITION) && (snapshot_time > own_base_time);
 
   // Step the counter
   always_ff @(posedge clk) begin
@@ -187,7 +194,7 @@ module kgw_packer_calendar
         bank_length[!operating_bank] <= admin_length_wdata;
       end
 
-      if (!operational || !running || cycle_time == '0) begin
+      if (!counting) begin
         state <= CAL_IDLE;
       end else if (restart) begin
         state <= CAL_START;
@@ -199,7 +206,11 @@ module kgw_packer_calendar
 
           CAL_START: begin
             slot_index <= '0;
-            state <= CAL_SAMPLE;
+            if (!running && armed) begin
+              state <= CAL_SWAP_WAIT;
+            end else begin
+              state <= CAL_SAMPLE;
+            end
           end
 
           CAL_SAMPLE: begin
@@ -207,7 +218,7 @@ module kgw_packer_calendar
           end
 
           CAL_POSITION: begin
-            if (snapshot_time > base_time) begin
+            if (snapshot_time > own_base_time) begin
               state <= CAL_DIVIDE;
             end else begin
               state <= CAL_FETCH;
@@ -314,8 +325,10 @@ module kgw_packer_calendar
   // Do the cycle arithmetic, one wide add per clock
   always_ff @(posedge clk) begin
     unique case (state)
+      // Take the armed change's cycle while the timer is not running yet
       CAL_START: begin
-        own_cycle_time <= cycle_time;
+        own_cycle_time <= running ? cycle_time : next_cycle_time;
+        own_base_time <= running ? base_time : next_base_time;
       end
 
       // The shifted time now includes a step seen with the restart
@@ -324,7 +337,7 @@ module kgw_packer_calendar
       end
 
       CAL_POSITION: begin
-        cycle_start <= base_time;
+        cycle_start <= own_base_time;
       end
 
       CAL_ALIGN: begin
@@ -374,7 +387,7 @@ module kgw_packer_calendar
   end
 
   // Queue fired slots for the builder
-  assign fifo_in_valid = (state == CAL_CHECK) && operational && running && !restart
+  assign fifo_in_valid = (state == CAL_CHECK) && counting && !restart
                          && !(armed && due_time >= next_base_time) && (shifted_time >= due_time);
   assign fifo_in_data.stream = due_stream;
   assign fifo_in_data.container_time = due_time;

@@ -667,6 +667,18 @@ module tb;
         if (!timer_armed[port]) begin
           model_swapped[port] = 0;
         end
+
+        // Swap to the first change a lead before the timer runs
+        if (!model_running[port] && !timer_running[port] && timer_armed[port] && !model_swapped[port]
+            && shifted >= timer_next_base[port]) begin
+          model_bank[port] = 1 - model_bank[port];
+          model_swapped[port] = 1;
+          model_start[port] = timer_next_base[port];
+          model_cycle[port] = timer_next_cycle[port];
+          model_index[port] = 0;
+          model_running[port] = 1;
+        end
+
         guard = 0;
         while (model_running[port] && guard < 64) begin
           bit armed;
@@ -1158,6 +1170,15 @@ module tb;
     model_start_port(port, linear + lead);
   endtask
 
+  // Timer out of reset: not running, with its reset cycle
+  task automatic idle_timer(int port, int unsigned lead);
+    timer_cycle[port] = 1_000_000;
+    timer_base[port] = 0;
+    timer_lead[port] = lead;
+    timer_armed[port] = 1'b0;
+    timer_restart[port] = 1'b0;
+  endtask
+
   // Arm a change, then drop it a lead after the swap as the cycle timer does
   task automatic arm_change(int port, int unsigned cycle_ns, longint base);
     @(negedge clk);
@@ -1166,12 +1187,16 @@ module tb;
     timer_armed[port] = 1'b1;
   endtask
 
+  // Take the change at its base time and run, unless a reset or a stop dropped it
   task automatic finish_change(int port);
     while (linear < timer_next_base[port]) @(posedge clk);
     @(negedge clk);
-    timer_armed[port] = 1'b0;
-    timer_base[port] = timer_next_base[port];
-    timer_cycle[port] = timer_next_cycle[port];
+    if (timer_armed[port]) begin
+      timer_armed[port] = 1'b0;
+      timer_base[port] = timer_next_base[port];
+      timer_cycle[port] = timer_next_cycle[port];
+      timer_running[port] = 1'b1;
+    end
   endtask
 
   task automatic default_stream(int stream, int mask, int unsigned max_age = 0, int unsigned threshold = 0);

@@ -1,13 +1,19 @@
 // Packer unit tests, included in the testbench module
 
   // Load a calendar into the admin bank and bring it in at base
+  // A port whose timer is not running yet gets its first change while running is low, as the
+  // cycle timer gives it after reset.
   task automatic program_port(int port, int unsigned cycle_ns, longint base, int unsigned lead,
                               int unsigned offsets [$], int streams [$]);
     foreach (offsets[index]) begin
       write_slot(port, index, offsets[index], streams[index]);
     end
     write_calendar_length(port, offsets.size());
-    start_timer(port, cycle_ns, base, lead);
+    if (timer_running[port]) begin
+      start_timer(port, cycle_ns, base, lead);
+    end else begin
+      idle_timer(port, lead);
+    end
     arm_change(port, cycle_ns, base);
     fork
       finish_change(port);
@@ -18,6 +24,7 @@
     @(negedge clk);
     for (int port = 0; port < NUM_PORTS; port++) begin
       timer_running[port] = 1'b0;
+      timer_armed[port] = 1'b0;
       model_running[port] = 0;
     end
   endtask
@@ -173,6 +180,67 @@
     finish_test();
     if (worst_single * CLOCK_NS > 3_500) begin
       fail($sformatf("two full builds took %0d clocks, longer than the 3.5 us lead", worst_single));
+    end
+  endtask
+
+  // First change after reset: its calendar swaps in a lead early while the timer is not running
+  task automatic test_first_change();
+    longint base;
+    logic [31:0] rdata;
+    common_setup();
+    default_stream(24, 1);
+    default_stream(25, 1);
+    for (int index = 0; index < 6; index++) begin
+      send_record(24, index % NUM_CAN, random_dlc(), 1);
+      send_record(25, (index + 3) % NUM_CAN, random_dlc(), 0);
+    end
+    base = linear + 40_000;
+    max_fire_latency = 16;
+    check_deadline = 1;
+    program_port(0, 25_000, base, 6_000, '{0, 2_000, 12_000}, '{24, 25, 24});
+
+    // Check the armed state before the swap
+    wait_until(base - 6_000 - 600);
+    csr_read('h011, rdata);
+    if (rdata != 0) begin
+      fail($sformatf("operating length %0d before the first swap, expected 0", rdata));
+    end
+    csr_read('h000, rdata);
+    if (rdata[3] !== 1'b0) begin
+      fail("operating bank of port A changed before the first swap");
+    end
+
+    // Check the slots below the lead were built before the timer runs
+    wait_until(base - 300);
+    if (timer_running[0]) begin
+      fail("timer running before its base time");
+    end
+    csr_read('h011, rdata);
+    if (rdata != 3) begin
+      fail($sformatf("operating length %0d after the first swap, expected 3", rdata));
+    end
+    csr_read('h000, rdata);
+    if (rdata[1] !== 1'b1 || rdata[3] !== 1'b1) begin
+      fail($sformatf("status 0x%0h after the first swap, expected counter A running on bank 1", rdata));
+    end
+    if (stat_count[STAT_SET_STREAM][24][STAT_CONTAINERS] != 1
+        || stat_count[STAT_SET_STREAM][25][STAT_CONTAINERS] != 1) begin
+      fail($sformatf("%0d and %0d containers of streams 24 and 25 before the base time, expected 1 each",
+                     stat_count[STAT_SET_STREAM][24][STAT_CONTAINERS],
+                     stat_count[STAT_SET_STREAM][25][STAT_CONTAINERS]));
+    end
+
+    // Run on after the timer takes the change, without a restart
+    for (int round = 0; round < 4; round++) begin
+      send_record(24, round % NUM_CAN, random_dlc(), 1);
+      send_record(25, (round + 1) % NUM_CAN, random_dlc(), 1);
+      run_clocks(6_000);
+    end
+    wait_until(base + 4 * 25_000 - 6_000 - 1_000);
+    finish_test();
+    if (stat_count[STAT_SET_STREAM][24][STAT_CONTAINERS] != 8) begin
+      fail($sformatf("stream 24 built %0d containers in four cycles, expected 8",
+                     stat_count[STAT_SET_STREAM][24][STAT_CONTAINERS]));
     end
   endtask
 
@@ -622,7 +690,7 @@
   endtask
 
   function automatic bit known_test(string name);
-    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random";
+    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "first_change" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random";
   endfunction
 
   // Each test runs in its own process
@@ -734,6 +802,14 @@
     wait (test_running);
     if (test_name == "tables") begin
       test_tables();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "first_change") begin
+      test_first_change();
       test_running = 0;
     end
   end
