@@ -76,16 +76,42 @@ module kgw_ram_1r1w #(
 
     logic [WIDTH-1:0] mem[DEPTH];
 
-    always_ff @(posedge clk) begin
-      if (wr_en) begin
-        mem[wr_addr] <= wr_data;
-      end
-    end
+    if (DEPTH == (1 << AW)) begin : g_full
 
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_data <= mem[rd_addr];
+      always_ff @(posedge clk) begin
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
       end
+
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_data <= mem[rd_addr];
+        end
+      end
+
+    end else begin : g_partial
+
+      // Decode every word, so addresses past the last word select nothing
+      always_ff @(posedge clk) begin
+        for (int index = 0; index < DEPTH; index++) begin
+          if (wr_en && wr_addr == AW'(index)) begin
+            mem[index] <= wr_data;
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_data <= '0;
+          for (int index = 0; index < DEPTH; index++) begin
+            if (rd_addr == AW'(index)) begin
+              rd_data <= mem[index];
+            end
+          end
+        end
+      end
+
     end
 
   end else begin : g_macros
@@ -122,7 +148,7 @@ module kgw_ram_1r1w #(
 
       logic [ROW_W-1:0] rd_row;
       logic [ROW_W-1:0] wr_row;
-      logic [ROW_W-1:0] read_row;
+      logic [ ROWS-1:0] read_select;
 
       assign macro_rd_addr = rd_addr[MACRO_AW-1:0];
       assign macro_wr_addr = wr_addr[MACRO_AW-1:0];
@@ -138,13 +164,20 @@ module kgw_ram_1r1w #(
       end
 
       // Remember the row being read for the output mux
+      // The select is one-hot over the rows that exist, so a row count that is not a power of
+      // two never indexes past the last row.
       always_ff @(posedge clk) begin
         if (rd_en) begin
-          read_row <= rd_row;
+          read_select <= row_rd_en;
         end
       end
 
-      assign rd_data = row_rd_data[read_row][WIDTH-1:0];
+      always_comb begin
+        rd_data = '0;
+        for (int index = 0; index < ROWS; index++) begin
+          rd_data |= row_rd_data[index][WIDTH-1:0] & {WIDTH{read_select[index]}};
+        end
+      end
 
     end
 

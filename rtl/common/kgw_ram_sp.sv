@@ -94,14 +94,42 @@ module kgw_ram_sp #(
 
     logic [WIDTH-1:0] mem[DEPTH];
 
-    always_ff @(posedge clk) begin
-      if (en) begin
-        if (we) begin
-          mem[addr] <= wdata;
-        end else begin
-          rdata <= mem[addr];
+    if (DEPTH == (1 << AW)) begin : g_full
+
+      always_ff @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata <= mem[addr];
+          end
         end
       end
+
+    end else begin : g_partial
+
+      // Decode every word, so addresses past the last word select nothing
+      always_ff @(posedge clk) begin
+        if (en && we) begin
+          for (int index = 0; index < DEPTH; index++) begin
+            if (addr == AW'(index)) begin
+              mem[index] <= wdata;
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          rdata <= '0;
+          for (int index = 0; index < DEPTH; index++) begin
+            if (addr == AW'(index)) begin
+              rdata <= mem[index];
+            end
+          end
+        end
+      end
+
     end
 
   end else begin : g_macros
@@ -133,7 +161,7 @@ module kgw_ram_sp #(
       localparam int ROW_W = AW - MACRO_AW;
 
       logic [ROW_W-1:0] row;
-      logic [ROW_W-1:0] read_row;
+      logic [ ROWS-1:0] read_select;
 
       assign macro_addr = addr[MACRO_AW-1:0];
       assign row = addr[AW-1:MACRO_AW];
@@ -146,13 +174,20 @@ module kgw_ram_sp #(
       end
 
       // Remember the row being read for the output mux
+      // The select is one-hot over the rows that exist, so a row count that is not a power of
+      // two never indexes past the last row.
       always_ff @(posedge clk) begin
         if (en && !we) begin
-          read_row <= row;
+          read_select <= row_ce;
         end
       end
 
-      assign rdata = row_rdata[read_row][WIDTH-1:0];
+      always_comb begin
+        rdata = '0;
+        for (int index = 0; index < ROWS; index++) begin
+          rdata |= row_rdata[index][WIDTH-1:0] & {WIDTH{read_select[index]}};
+        end
+      end
 
     end
 
