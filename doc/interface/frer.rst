@@ -208,7 +208,9 @@ Offsets are word offsets inside the FRER window. Every other offset answers
 
 ``STREAM_STATE`` and ``STREAM_VISIT`` answer one clock after their pipeline
 write stage, the other registers one clock after they are accepted. Only one
-register access is in progress at a time.
+register access is in progress at a time: a request that arrives while a
+``STREAM_STATE`` read or a ``STREAM_VISIT`` write is in the pipeline waits
+with ``req_ready`` low until that access has been answered.
 
 Stream table
 ------------
@@ -292,6 +294,9 @@ extra reset on a stream that has expired.
    * - ``register``
      - Table writes, table reads and state reads meeting requests on the
        same stream, refused accesses, and the commit pause
+   * - ``register_overlap``
+     - A ``STATUS`` read or a second state read presented in the clock after
+       a state read is taken, without waiting for its answer
    * - ``murphi_cex``
      - The FRER model's counterexamples: a duplicate pair one, two and
        three clocks apart (no forwarding, compute-only forwarding) and a

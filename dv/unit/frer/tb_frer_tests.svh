@@ -456,6 +456,88 @@
     test_random_traffic(500);
   endtask
 
+  // A register request held up while a pipeline read is in progress
+  // The master raises the next request in the clock after its state read is taken, without waiting
+  // for the answer, so only the unit's own one-at-a-time rule keeps the answers apart.
+  task automatic test_register_overlap();
+    logic [31:0] rdata;
+    bit error;
+    configure(40, 1'b1, 4, 0);
+    send(0, 40, 500);
+    send(2, 40, 501);
+    drain();
+    csr_access(1'b1, 10'h001, 32'd40, rdata, error);
+    for (int round = 0; round < 4; round++) begin
+      longint taken_at;
+      longint second_taken;
+      int answers;
+      logic [31:0] answer_data[2];
+      bit answer_error[2];
+      logic [31:0] expected;
+
+      // Issue the state read, then a STATUS read at once
+      $display("overlap round %0d: state read of stream 40, then a %s read without waiting", round,
+               (round % 2 == 0) ? "STATUS" : "second state");
+      csr.req_valid = 1'b1;
+      csr.req_write = 1'b0;
+      csr.req_addr = 10'h002;
+      csr.req_wdata = '0;
+      do @(posedge clk); while (!csr.req_ready);
+      taken_at = cycle;
+      #1;
+      csr.req_addr = (round % 2 == 0) ? 10'h000 : 10'h002;
+      second_taken = -1;
+      answers = 0;
+
+      // Collect both answers and the clock the second request is taken
+      while (answers < 2) begin
+        @(posedge clk);
+        if (csr.resp_valid) begin
+          answer_data[answers] = csr.resp_rdata;
+          answer_error[answers] = csr.resp_error;
+          answers++;
+        end
+        if (second_taken < 0 && csr.req_valid && csr.req_ready) begin
+          second_taken = cycle;
+          if (answers == 0) fail($sformatf("second register request taken %0d clocks after the first, before its answer",
+                                           cycle - taken_at));
+        end
+        #1;
+        if (second_taken >= 0) csr.req_valid = 1'b0;
+        if (cycle - taken_at > 100) begin
+          fail("register answers missing");
+          break;
+        end
+      end
+
+      // Check the answers in request order
+      if (answers == 2) begin
+        if (expected_state.size() == 0) begin
+          fail("state read without a model entry");
+        end else begin
+          expected = expected_state.pop_front();
+          if (answer_error[0] || answer_data[0] !== expected) begin
+            fail($sformatf("first answer %h error %0d, state model %h", answer_data[0], answer_error[0], expected));
+          end
+        end
+        if (round % 2 == 0) begin
+          if (answer_error[1] || answer_data[1] !== 32'h1) begin
+            fail($sformatf("second answer %h error %0d, STATUS is 1", answer_data[1], answer_error[1]));
+          end
+        end else if (expected_state.size() == 0) begin
+          fail("second state read without a model entry");
+        end else begin
+          expected = expected_state.pop_front();
+          if (answer_error[1] || answer_data[1] !== expected) begin
+            fail($sformatf("second answer %h error %0d, state model %h", answer_data[1], answer_error[1], expected));
+          end
+        end
+      end
+      csr.req_valid = 1'b0;
+      idle(3);
+    end
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "basic": test_basic();
@@ -464,6 +546,7 @@
       "pairs": test_pairs();
       "walker_pairs": test_walker_pairs();
       "register": test_register();
+      "register_overlap": test_register_overlap();
       "murphi_cex": test_murphi_cex();
       "random": test_random_traffic(3000);
       "reset_traffic": test_reset_traffic();
