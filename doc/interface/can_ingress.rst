@@ -543,6 +543,9 @@ newest value of its bucket. The tests and their seeds are listed in
    * - ``reset_resync``
      - reset in the middle of a frame, resynchronization, a frame, a table
        read and a register read in the first clock after the sweep
+   * - ``reset_after_pause``
+     - a one-clock reset zero to five clocks after a commit pause ends,
+       with a frame waiting on every channel, then traffic after the sweep
    * - ``table_access``
      - registers, reserved bits, range errors, reads under traffic
    * - ``random``, ``random_refuse``

@@ -651,6 +651,55 @@
     b.wait_idle();
   endtask
 
+  // One-clock reset just as a commit pause ends, with a frame waiting on every channel
+  // The frames enter the rule pipeline one per clock around the reset, so a frame is in every stage
+  // when the reset comes. Nothing of them may come out after it, and the unit must classify
+  // normally once the sweep is done.
+  task automatic test_reset_after_pause();
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      b.progress($sformatf("frames held by a commit pause, one-clock reset %0d clocks after the pause ends",
+                           attempt));
+      for (int channel = 0; channel < NUM_CAN; channel++) begin
+        b.stage(3, channel, rule_entry(0, '0, '0, make_action(1, 5, 6'b000000, 0)));
+      end
+      b.commit();
+
+      // Hold frames on every channel behind a pause
+      @(negedge clk);
+      tables.pause_request <= 1'b1;
+      do @(posedge clk); while (!tables.paused);
+      for (int channel = 0; channel < NUM_CAN; channel++) begin
+        frame_s frame;
+        frame = b.random_frame(channel, 0, 29'h120 + 29'(channel));
+        frame.fdf = 0;
+        frame.dlc = 4'd2;
+        b.send_frame(frame);
+      end
+      for (int channel = 0; channel < NUM_CAN; channel++) begin
+        while (b.tx_queue[channel].size() > 0 || b.driving[channel]) @(negedge clk);
+      end
+      repeat (20) @(negedge clk);
+
+      // End the pause and reset
+      tables.pause_request <= 1'b0;
+      repeat (attempt) @(negedge clk);
+      b.apply_reset(1);
+      b.wait_init();
+    end
+
+    b.progress("defaults again, then traffic after the last reset");
+    for (int channel = 0; channel < NUM_CAN; channel++) begin
+      b.stage(3, channel, rule_entry(0, '0, '0, make_action(1, 6, 6'b000000, 0)));
+      b.traffic_keys[channel].delete();
+      b.traffic_keys[channel].push_back(b.random_key(channel));
+    end
+    b.commit();
+    b.beat_gap_percent = 0;
+    b.traffic_malformed_percent = 0;
+    b.run_traffic(120, 20);
+    b.wait_idle();
+  endtask
+
   task automatic test_table_access();
     bit [127:0] rdata;
     bit error;

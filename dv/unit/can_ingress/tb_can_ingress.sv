@@ -306,6 +306,7 @@ module tb;
       "intake_overflow": test_intake_overflow();
       "intake_latency": test_intake_latency();
       "reset_resync": test_reset_resync();
+      "reset_after_pause": test_reset_after_pause();
       "table_access": test_table_access();
       "random": test_random(0);
       "random_refuse": test_random(5);
