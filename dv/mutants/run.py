@@ -22,14 +22,13 @@ def enabled_units():
     return {line.split("#", 1)[0].strip() for line in lines} - {""}
 
 
-def run_one(row, timeout, find=False):
+def make_copy(row):
+    """Copy the tree and apply the row's fault to the copy only; None when the line is gone."""
     copy = WORK / f"m{row['id']}"
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("mutants"))
-
-    # Apply the fault to the copy only
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
@@ -37,11 +36,18 @@ def run_one(row, timeout, find=False):
         # Follow a line that moved, as long as its text is still unique
         matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row, "line gone", ""
+            return None
         number = matches[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    return copy
+
+
+def run_one(row, timeout, find=False):
+    copy = make_copy(row)
+    if copy is None:
+        return row, "line gone", ""
 
     # Run the catching test on the copy
     build, test = row["test"].split()[0], row["test"]
