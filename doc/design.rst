@@ -129,7 +129,11 @@ Units
 Units are joined by SystemVerilog interfaces with modports, defined with the
 shared package ``kgw_pkg``. The top ``kgw_top`` has flat ports only. Every
 RAM sits behind ``kgw_ram_sp`` or ``kgw_ram_1r1w``, which place arrays over
-4,096 bits on ASAP7 memory macros and smaller ones in flops.
+4,096 bits on ASAP7 memory macros and smaller ones in flops. For a depth that
+is not a power of two, the macro row select is one-hot over the rows that
+exist and a flop array decodes each word, so no address reads past the end
+of an array. Addresses must still be below the depth, which the wrappers'
+bound checker asserts.
 
 Buffer manager
 --------------

@@ -88,7 +88,6 @@ package kgw_scoreboard_pkg;
     longint        next_slot_ns[NUM_STREAMS];
     bit            listed[NUM_STREAMS];
     kgw_slot_record slots[string];
-    bit            first_cycle_open[NUM_STREAMS];
 
     // Results
     int            errors;
@@ -135,7 +134,6 @@ package kgw_scoreboard_pkg;
       foreach (next_slot_ns[s]) begin
         next_slot_ns[s] = -1;
         listed[s] = 1'b0;
-        first_cycle_open[s] = 1'b0;
       end
       slots.delete();
       forwarded.delete();
@@ -151,10 +149,9 @@ package kgw_scoreboard_pkg;
       $display("ERROR scoreboard: %s at %0t", what, $realtime);
     endfunction
 
-    // A configuration change of a port takes effect at from_ns, its adjusted base time. After the first
-    // change the packer chapter lets the counter start either with cycle 0 or with the next cycle, so both
-    // are taken for the first container of each stream.
-    function void add_epoch(int port, ref_calendar calendar, ref_schedule schedule, bit first_change);
+    // A configuration change of a port takes effect at from_ns, its adjusted base time, the first change
+    // after reset included
+    function void add_epoch(int port, ref_calendar calendar, ref_schedule schedule);
       longint from_ns = schedule.base_time;
       calendar.from_ns = from_ns;
       calendar.port = port;
@@ -166,7 +163,6 @@ package kgw_scoreboard_pkg;
         if (!listed[s]) continue;
         if (next_slot_ns[s] < 0 || next_slot_ns[s] >= from_ns) begin
           next_slot_ns[s] = slot_after(s, from_ns - 1);
-          first_cycle_open[s] = first_change && next_slot_ns[s] >= 0;
         end
       end
     endfunction
@@ -369,12 +365,6 @@ package kgw_scoreboard_pkg;
         error($sformatf("container for stream %0d, which no calendar lists", s));
         return 1'b0;
       end
-      if (first_cycle_open[s] && next_slot_ns[s] >= 0 && seen.container_time > next_slot_ns[s]
-          && seen.container_time == slot_after(s, next_slot_ns[s])) begin
-        $display("scoreboard: stream %0d starts one slot after the first of its first schedule", s);
-        next_slot_ns[s] = seen.container_time;
-      end
-      first_cycle_open[s] = 1'b0;
       if (next_slot_ns[s] >= 0 && seen.container_time != next_slot_ns[s]) begin
         if (seen.container_time > next_slot_ns[s]) begin
           error($sformatf("stream %0d missed its slot at %0d ns, next container has time %0d ns", s,

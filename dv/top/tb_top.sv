@@ -334,7 +334,6 @@ module tb;
   int             captured[PORTS];
   longint         ingress_off_from = -1;
   longint         ingress_off_to = -1;
-  bit             schedule_started[PORTS];
 
   // Frames on the transmit interfaces and hold changes, per port
   kgw_tx_frame    tx_open[PORTS][2];
@@ -353,7 +352,6 @@ module tb;
   always @(posedge clk) begin
     if (rst_n !== 1'b1) time_track.restart();
     time_track.update(time_ns);
-    if (rst_n !== 1'b1) schedule_started = '{1'b0, 1'b0};
     if (time_track.clock > watchdog_clocks) begin
       $display("ERROR watchdog: test %s still running after %0d clocks", test_name, watchdog_clocks);
       $fatal(1, "watchdog");
@@ -628,8 +626,7 @@ module tb;
 
   // Calendar of one port into its admin bank
 
-  // The index is the entry number 0 to 511 of the admin bank, as the packer chapter gives it, not bank x 512
-  // plus entry as the table list of the interface specification has it
+  // Calendar entries go to the admin bank, indexed by entry number 0 to 511
   task automatic set_calendar(int port, longint offsets[$], int streams[$]);
     for (int i = 0; i < offsets.size(); i++) begin
       bit [127:0] entry = '0;
@@ -683,8 +680,7 @@ module tb;
     admin_calendar[port].base_time = adjusted;
     admin_calendar[port].lead = lead;
     sb.lead_ns = lead;
-    sb.add_epoch(port, admin_calendar[port], schedule, !schedule_started[port]);
-    schedule_started[port] = 1'b1;
+    sb.add_epoch(port, admin_calendar[port], schedule);
     admin_calendar[port] = null;
   endtask
 

@@ -11,9 +11,6 @@ task automatic test_gate_swap();
   longint first_offsets[$] = '{20000, 25000, 117000};
   longint second_offsets[$] = '{3000, 10000, 117000};
   int streams[$] = '{50, 51, 52};
-  longint none[$];
-  int no_streams[$];
-  longint start_base;
   longint base;
   longint swap_base;
   longint adjusted;
@@ -42,11 +39,8 @@ task automatic test_gate_swap();
   second.push_back(gate(27000, 8'h80));
   second.push_back(gate(95000, 8'h3F, GATE_SET_AND_RELEASE));
 
-  set_calendar(0, none, no_streams);
-  set_schedule(0, first, cycle, time_track.linear_ns + 100000, lead, hold_advance, release_advance, start_base);
-  wait_until_ns(start_base + 1000);
   set_calendar(0, first_offsets, streams);
-  set_schedule(0, first, cycle, start_base, lead, hold_advance, release_advance, base);
+  set_schedule(0, first, cycle, time_track.linear_ns + 100000, lead, hold_advance, release_advance, base);
 
   u_can.bus[0].set_rates(1.0e6, 5.0e6);
   u_can.bus[1].set_rates(1.0e6, 5.0e6);
@@ -74,5 +68,5 @@ task automatic test_gate_swap();
 
   wait_until_ns(swap_base + 3 * cycle);
   sb.check_slots_until(swap_base + 2 * cycle + 50000);
-  check_hold(0, start_base, swap_base + 2 * cycle + 100000);
+  check_hold(0, base, swap_base + 2 * cycle + 100000);
 endtask

@@ -29,18 +29,11 @@ task automatic test_replication();
     longint none[$];
     int no_streams[$];
     ref_gate_entry entries[$];
-    longint first_a;
-    longint first_b;
     window_list(cycle, offsets, 20000, entries);
-    for (int p = 0; p < PORTS; p++) set_calendar(p, none, no_streams);
-    set_schedule(0, entries, cycle, base, 10000, 0, 0, first_a);
-    set_schedule(1, entries, cycle, base, 10000, 0, 0, first_b);
-    if (first_a != first_b) error($sformatf("replication: first base times differ, %0d and %0d", first_a, first_b));
-    wait_until_ns(first_a + 1000);
     set_calendar(0, offsets, streams);
     set_calendar(1, none, no_streams);
-    set_schedule(0, entries, cycle, first_a, 10000, 0, 0, base_a);
-    set_schedule(1, entries, cycle, first_a, 10000, 0, 0, base_b);
+    set_schedule(0, entries, cycle, base, 10000, 0, 0, base_a);
+    set_schedule(1, entries, cycle, base, 10000, 0, 0, base_b);
   end
   if (base_a != base_b) error($sformatf("replication: adjusted base times differ, %0d and %0d", base_a, base_b));
 

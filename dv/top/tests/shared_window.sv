@@ -4,13 +4,10 @@ task automatic test_shared_window();
   ref_stream entry;
   ref_gate_entry entries[$];
   longint base;
-  longint first_base;
   longint cycle = 400000;
   longint lead = 10000;
   longint offsets[$];
   int streams[$];
-  longint none[$];
-  int no_streams[$];
   int used[$];
   int cycles = 3;
   $display("shared_window: 512 slots of 64 streams in a %0d ns cycle, one class 7 window per cycle", cycle);
@@ -31,11 +28,8 @@ task automatic test_shared_window();
   end
   entries.push_back(gate(390000, 8'h80));
   entries.push_back(gate(10000, 8'h7F));
-  set_calendar(0, none, no_streams);
-  set_schedule(0, entries, cycle, time_track.linear_ns + 100000, lead, 0, 0, first_base);
-  wait_until_ns(first_base + 1000);
   set_calendar(0, offsets, streams);
-  set_schedule(0, entries, cycle, first_base, lead, 0, 0, base);
+  set_schedule(0, entries, cycle, time_track.linear_ns + 100000, lead, 0, 0, base);
 
   // Light traffic so that some containers carry records and push the ones behind them
   for (int c = 0; c < CHANNELS; c++) begin

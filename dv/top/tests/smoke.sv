@@ -20,22 +20,11 @@ function automatic void window_list(longint cycle_time, longint offsets[$], long
   if (at < cycle_time) entries.push_back(gate(cycle_time - at, 8'h7F));
 endfunction
 
-// Schedule and calendar of one port. The first configuration change runs the gate list with an empty
-// calendar, and a second change at the first cycle boundary far enough ahead brings in the calendar, so
-// the calendar in force does not depend on how the packer treats the first change.
+// Schedule and calendar of one port, brought in by one configuration change
 task automatic start_port(int port, longint cycle_time, longint lead, longint offsets[$], int streams[$],
                           longint width, longint base_time, output longint adjusted);
   ref_gate_entry entries[$];
-  longint none[$];
-  int no_streams[$];
-  longint first_base;
   window_list(cycle_time, offsets, width, entries);
-  if (!schedule_started[port]) begin
-    set_calendar(port, none, no_streams);
-    set_schedule(port, entries, cycle_time, base_time, lead, 0, 0, first_base);
-    wait_until_ns(first_base + 1000);
-    base_time = first_base;
-  end
   set_calendar(port, offsets, streams);
   set_schedule(port, entries, cycle_time, base_time, lead, 0, 0, adjusted);
 endtask
