@@ -208,7 +208,11 @@ module kgw_buf_mgr_account
   logic free_reserved;
   logic pool_gain;
   pool_t pool_delta;
+  pool_t pool_kept;
+  pool_t pool_taken;
   pool_t free_shared_next;
+  count_t threshold_kept;
+  count_t threshold_taken;
 
   // Account and cell state RAMs
   kgw_ram_1r1w #(
@@ -394,7 +398,10 @@ module kgw_buf_mgr_account
       : reserved_down ? s5_below_reservation[0] : s5_below_reservation[1];
 
   // Admission
-  assign threshold = pool_threshold(free_shared, alpha_shift);
+  // The threshold of free_shared is registered a clock ahead for both outcomes of the last
+  // grant, which keeps the shifter out of the grant-to-pool loop. A new alpha_shift therefore
+  // reaches admission one clock after it is written.
+  assign threshold = s6_grant_shared ? threshold_taken : threshold_kept;
   assign is_alloc = s5_a_valid && (s5_a.op == OP_ALLOC);
   assign can_grant = is_alloc && s5_a.in_range && (free_cells != '0);
   assign grant_reserved = can_grant && below_reservation;
@@ -431,14 +438,22 @@ module kgw_buf_mgr_account
   end
   assign pool_gain = s5_f_valid && (!free_reserved || (free_latest.excess != '0));
 
-  // Shared pool change
+  // Shared pool change, without and with this clock's grant
   always_comb begin
-    pool_delta = pool_t'(pool_gain) - pool_t'(grant_shared);
+    pool_delta = pool_t'(pool_gain);
     if (write_ok) begin
       pool_delta = pool_t'({1'b0, s5_unused_old}) - pool_t'({1'b0, s5_unused_new});
     end
   end
-  assign free_shared_next = free_shared + pool_delta;
+  assign pool_kept = free_shared + pool_delta;
+  assign pool_taken = free_shared + pool_delta - 1'b1;
+  assign free_shared_next = grant_shared ? pool_taken : pool_kept;
+
+  // Precompute both thresholds of the next clock
+  always_ff @(posedge clk) begin
+    threshold_kept  <= pool_threshold(pool_kept, alpha_shift);
+    threshold_taken <= pool_threshold(pool_taken, alpha_shift);
+  end
 
   // RAM writes
   always_comb begin
