@@ -6,6 +6,8 @@ SYNTH_SDC ?= syn/constraints.sdc
 SYNTH_RESET ?= rst_n
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_THREADS ?= $(shell nproc)
+# Hierarchy kept for the report by unit, such as "-all -across"; empty for a flat run
+SYNTH_KEEP ?=
 
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
@@ -39,9 +41,10 @@ SYNTH_RUN = \
 	rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/netlist.v; \
 	$(SYNTH_CMD) tools/synth.tcl \
 	  top $(SYNTH_TOP) files $(SYNTH_FILES) sdc $(SYNTH_SDC) reset $(SYNTH_RESET) out $(SYNTH_DIR) \
-	  threads $(SYNTH_THREADS) \
+	  threads $(SYNTH_THREADS) keep "$(SYNTH_KEEP)" \
 	  libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" dont_use "$(SYNTH_DONT_USE)" \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log; \
 	status=$$?; \
 	if [ $$status -ne 0 ]; then echo "synth: synthesis exited with $$status"; exit 1; fi; \
+	if [ -n "$(strip $(SYNTH_KEEP))" ]; then python3 tools/synth_units.py $(SYNTH_DIR) || exit 1; fi; \
 	python3 tools/synth_check.py $(SYNTH_DIR)

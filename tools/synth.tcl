@@ -2,7 +2,7 @@
 
 # Read the settings given by tools/synth.mk
 set settings [dict create {*}$argv]
-foreach key {top files sdc reset out libs lefs dont_use threads} {
+foreach key {top files sdc reset out libs lefs dont_use threads keep} {
   if {![dict exists $settings $key]} {
     puts "synth: setting $key is missing"
     exit 3
@@ -54,6 +54,13 @@ proc list_sources {list_file} {
   return $sources
 }
 
+# Keep modules apart for the report by unit, if asked
+set keep [dict get $settings keep]
+if {[llength $keep] > 0} {
+  puts "synth: keeping hierarchy ($keep)"
+  set_keep_hierarchy {*}$keep
+}
+
 # Read the design and constraints
 set sources [list_sources [dict get $settings files]]
 puts "synth: [llength $sources] source files"
@@ -76,5 +83,8 @@ report_checks -path_count 10 -digits 1 -as_given > $out/paths.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
 report_design_area > $out/area.rpt
 report_cell_usage -flat > $out/cells.rpt
+if {[llength $keep] > 0} {
+  report_cell_usage > $out/cells_hier.rpt
+}
 report_results > $out/results.rpt
 puts "synth: reports written to $out"
