@@ -155,7 +155,9 @@ Time steps
 In the clock of ``step_valid`` the low 32 bits of ``step_offset`` are added to
 the launch time of every frame held by the unit whose tail flit was accepted
 before that clock, so each frame keeps its distance to the time. A frame that
-is already eligible stays eligible.
+is already eligible stays eligible. No frame enters a channel store in the
+clock of ``step_valid``, so a frame waiting at the intake in that clock enters
+one clock later with its launch time stepped.
 
 Registers
 ---------

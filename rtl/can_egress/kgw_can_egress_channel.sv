@@ -167,15 +167,14 @@ module kgw_can_egress_channel
       end
     end
     merged_launch = (previous_found && !time_reached(insert_frame.launch, previous_launch)) ? previous_launch : insert_frame.launch;
-    if (step_valid) begin
-      merged_launch = merged_launch + step_offset;
-    end
   end
 
   // Let removals go first so a retired entry cannot be starved by inserts
   assign remove_wanted = retired_found && !release_valid_q;
   assign remove_go = remove_wanted && !stage_valid_q;
-  assign insert_ready = !stage_valid_q && !remove_wanted;
+  // Refuse an insert in the clock of a time step, which keeps the step adder off the
+  // insert path. The arrival stage applies the step to the waiting frame.
+  assign insert_ready = !stage_valid_q && !remove_wanted && !step_valid;
   assign held_count = held_q;
 
   // Hold the insert position for one clock
