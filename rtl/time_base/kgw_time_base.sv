@@ -60,6 +60,26 @@ module kgw_time_base
     return NANOS_SUM_W'(w - 1) * NANOS_SUM_W'(NS_PER_SECOND);
   endfunction
 
+  localparam int unsigned HALF_W = LINEAR_W / 2;
+
+  // Add a small amount to a 64-bit value as a 32-bit sum and a select of the upper half
+  function automatic logic [LINEAR_W-1:0] add_small(input logic [LINEAR_W-1:0] value,
+                                                    input logic [INCREMENT_W:0] amount);
+    logic [HALF_W:0] low;
+    low = {1'b0, value[HALF_W-1:0]} + (HALF_W + 1)'(amount);
+    return {low[HALF_W] ? value[LINEAR_W-1:HALF_W] + 1'b1 : value[LINEAR_W-1:HALF_W],
+            low[HALF_W-1:0]};
+  endfunction
+
+  // Subtract a small amount from a 64-bit value, with the borrow out on top
+  function automatic logic [LINEAR_W:0] subtract_small(input logic [LINEAR_W-1:0] value,
+                                                       input logic [INCREMENT_W:0] amount);
+    logic [HALF_W:0] low;
+    low = {1'b0, value[HALF_W-1:0]} - (HALF_W + 1)'(amount);
+    return {low[HALF_W] ? {1'b0, value[LINEAR_W-1:HALF_W]} - 1'b1 : {1'b0, value[LINEAR_W-1:HALF_W]},
+            low[HALF_W-1:0]};
+  endfunction
+
   typedef enum logic [2:0] {
     PHASE_IDLE,
     PHASE_SET_SCALE,
@@ -127,6 +147,8 @@ module kgw_time_base
   logic [INCREMENT_W-1:0] increment_ns_next;
   logic [INCREMENT_W-1:0] increment_ns_load;
   logic [INCREMENT_W:0] increment_plus_one_q;
+  logic [INCREMENT_W:0] amount_kept[NUM_CARRIES];
+  logic [INCREMENT_W:0] amount_written[NUM_CARRIES];
   logic signed [31:0] wrap_q[NUM_CARRIES];
   logic signed [NANOS_SUM_W-1:0] step_nanos_add_q[NUM_CARRIES][NUM_WRAPS];
   logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS];
@@ -430,14 +452,28 @@ module kgw_time_base
     end
   end
 
+  // Form the 64-bit constants for the kept and the written increment apart, so the register
+  // decode only picks between them and the upper halves carry no late bit.
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIES; c++) begin
+      amount_kept[c] = {1'b0, increment_ns_q} + (INCREMENT_W + 1)'(c);
+      amount_written[c] = {1'b0, csr_wdata[INCREMENT_W-1:0]} + (INCREMENT_W + 1)'(c);
+    end
+  end
+
   always_ff @(posedge clk) begin
     increment_plus_one_q <= {1'b0, increment_ns_next} + 1'b1;
     for (int c = 0; c < NUM_CARRIES; c++) begin
       wrap_q[c] <= 32'(increment_ns_next) + 32'(c) - 32'(NS_PER_SECOND);
-      step_linear_add_q[c] <= step_linear_q + LINEAR_W'(increment_ns_load) + LINEAR_W'(c);
-      step_threshold_q[c] <= {1'b0, step_target_q} - (LINEAR_W + 1)'(increment_ns_load)
-                             - (LINEAR_W + 1)'(c);
-      set_base_q[c] <= set_linear_q - LINEAR_W'(increment_ns_load) - LINEAR_W'(c);
+      if (write_increment) begin
+        step_linear_add_q[c] <= add_small(step_linear_q, amount_written[c]);
+        step_threshold_q[c] <= subtract_small(step_target_q, amount_written[c]);
+        set_base_q[c] <= LINEAR_W'(subtract_small(set_linear_q, amount_written[c]));
+      end else begin
+        step_linear_add_q[c] <= add_small(step_linear_q, amount_kept[c]);
+        step_threshold_q[c] <= subtract_small(step_target_q, amount_kept[c]);
+        set_base_q[c] <= LINEAR_W'(subtract_small(set_linear_q, amount_kept[c]));
+      end
       for (int w = 0; w < NUM_WRAPS; w++) begin
         step_nanos_add_q[c][w] <= NANOS_SUM_W'(increment_ns_load) + NANOS_SUM_W'(c)
                                   + step_nanos_signed - wrap_amount(w);
