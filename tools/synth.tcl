@@ -66,6 +66,8 @@ set sources [list_sources [dict get $settings files]]
 puts "synth: [llength $sources] source files"
 read_rtl -top [dict get $settings top] {*}$sources
 puts "synth: reading [dict get $settings sdc]"
+# Tell the constraints that no placement exists yet
+set ::pre_placement_timing 1
 read_sdc [dict get $settings sdc]
 
 # Synthesize
@@ -87,4 +89,5 @@ if {[llength $keep] > 0} {
   report_cell_usage > $out/cells_hier.rpt
 }
 report_results > $out/results.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
 puts "synth: reports written to $out"
