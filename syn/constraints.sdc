@@ -25,3 +25,11 @@ set_output_delay -clock clk -min $outside_min $data_outputs
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.0 $data_outputs
+
+# Reset before placement
+# The synchronous reset reaches every register and the CAN receive ready outputs, and it has
+# no buffer tree until layout, so synthesis times the data paths only. Layout reads these
+# constraints without pre_placement_timing and times the reset like any other input.
+if {[info exists pre_placement_timing] && $pre_placement_timing} {
+  set_false_path -from [get_ports rst_n]
+}
