@@ -74,7 +74,9 @@ module kgw_can_egress_channel
 
   logic [KEY_W-1:0] insert_key;
   logic [STORE_DEPTH-1:0] at_or_below;
-  logic previous_found;
+  logic [STORE_DEPTH-1:0] previous_select;
+  logic [STORE_DEPTH-1:0] launch_later;
+  logic previous_later;
   time_t previous_launch;
   time_t merged_launch;
 
@@ -139,34 +141,40 @@ module kgw_can_egress_channel
   end
 
   // Mark entries ahead of the chosen and the retired entry
+  // The chosen mark is a reduction over the entries up to each one rather than a running OR,
+  // which keeps it off a 64-gate chain.
   always_comb begin
-    logic seen_chosen;
     logic seen_retired;
-    seen_chosen = 1'b0;
+    logic [STORE_DEPTH-1:0] chosen_flags;
     seen_retired = 1'b0;
     for (int i = 0; i < STORE_DEPTH; i++) begin
-      seen_chosen = seen_chosen || (store_q[i].valid && store_q[i].chosen);
+      chosen_flags[i] = store_q[i].valid && store_q[i].chosen;
+    end
+    for (int i = 0; i < STORE_DEPTH; i++) begin
       seen_retired = seen_retired || (INDEX_W'(i) == retired_index);
-      below_chosen[i] = !seen_chosen;
+      below_chosen[i] = !(|(chosen_flags & (((STORE_DEPTH)'(2) << i) - 1'b1)));
       below_retired[i] = !seen_retired;
     end
   end
 
   // Locate the insert position and the last entry with the same key
+  // Every held launch time is compared with the new one in parallel with the key compare, so
+  // only a one-hot select follows the compares.
   always_comb begin
     insert_key = id_key(insert_frame.header.id, insert_frame.header.ide);
-    previous_found = 1'b0;
-    previous_launch = '0;
     for (int i = 0; i < STORE_DEPTH; i++) begin
       at_or_below[i] = store_q[i].valid && (keys[i] <= insert_key);
+      launch_later[i] = !time_reached(insert_frame.launch, store_q[i].frame.launch);
     end
+    previous_later = 1'b0;
+    previous_launch = '0;
     for (int i = 0; i < STORE_DEPTH; i++) begin
-      if (at_or_below[i] && (i == STORE_DEPTH - 1 || !at_or_below[(i + 1) % STORE_DEPTH]) && keys[i] == insert_key) begin
-        previous_found = 1'b1;
-        previous_launch = store_q[i].frame.launch;
-      end
+      previous_select[i] = at_or_below[i] && (i == STORE_DEPTH - 1 || !at_or_below[(i + 1) % STORE_DEPTH])
+                           && keys[i] == insert_key;
+      previous_later = previous_later || (previous_select[i] && launch_later[i]);
+      previous_launch = previous_launch | ({TIME_W{previous_select[i]}} & store_q[i].frame.launch);
     end
-    merged_launch = (previous_found && !time_reached(insert_frame.launch, previous_launch)) ? previous_launch : insert_frame.launch;
+    merged_launch = previous_later ? previous_launch : insert_frame.launch;
   end
 
   // Let removals go first so a retired entry cannot be starved by inserts
