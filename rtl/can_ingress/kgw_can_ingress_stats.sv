@@ -30,6 +30,8 @@ module kgw_can_ingress_stats
 
   logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] malformed_pending;
   logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] overflow_pending;
+  logic [NUM_CAN-1:0][1:0] malformed_count_q;
+  logic [NUM_CAN-1:0] overflow_q;
   logic [NUM_CAN-1:0] malformed_served;
   logic [NUM_CAN-1:0] overflow_served;
 
@@ -124,15 +126,21 @@ module kgw_can_ingress_stats
   assign stat.event_data = out_event;
 
   // Intake drops waiting for the port
+  // The drops are registered before the sums, because they are decoded from the handover
+  // ports in the same clock.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      malformed_count_q <= '0;
+      overflow_q <= '0;
       malformed_pending <= '0;
       overflow_pending <= '0;
     end else begin
+      malformed_count_q <= malformed_count;
+      overflow_q <= overflow;
       for (int channel = 0; channel < NUM_CAN; channel++) begin
-        malformed_pending[channel] <= malformed_pending[channel] + PENDING_COUNT_W'(malformed_count[channel])
+        malformed_pending[channel] <= malformed_pending[channel] + PENDING_COUNT_W'(malformed_count_q[channel])
                                       - PENDING_COUNT_W'(malformed_served[channel]);
-        overflow_pending[channel] <= overflow_pending[channel] + PENDING_COUNT_W'(overflow[channel])
+        overflow_pending[channel] <= overflow_pending[channel] + PENDING_COUNT_W'(overflow_q[channel])
                                      - PENDING_COUNT_W'(overflow_served[channel]);
       end
     end
