@@ -366,7 +366,8 @@ least its head frame's length may start, the classes in turn starting after
 the last one served, and the frame's length is taken from its deficit. When
 none of the waiting classes has enough deficit, each of them gets its
 quantum added. A class whose queue is empty has its deficit set to zero.
-Lengths and quanta count the frame bytes without FCS.
+Lengths and quanta count the frame bytes without FCS. A new ``quantum`` is
+added from the second clock after its write takes effect.
 
 A head frame whose length is above its class's current ``max_length`` is
 dropped at the head, whatever its gate, with one ``DROP_OVERSIZE`` event.

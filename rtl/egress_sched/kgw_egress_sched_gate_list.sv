@@ -118,6 +118,8 @@ module kgw_egress_sched_gate_list
   logic [31:0] scan_hold_advance;
   logic [31:0] scan_release_advance;
   time_t raw_end;
+  time_t remaining;
+  time_t overshoot;
   logic reaches_cycle_end;
   time_t clipped_end;
   logic [31:0] interval;
@@ -184,8 +186,15 @@ module kgw_egress_sched_gate_list
   assign interval = ram_rd_data[31:0];
   assign entry_gates = ram_rd_data[39:32];
   assign entry_op = gate_op_e'(ram_rd_data[41:40]);
+  // Register the time left in the cycle a clock ahead, so the entry's interval meets one adder
+  // per result. The scan start and cycle end are stable from the read to the decode.
+  always_ff @(posedge clk) begin
+    remaining <= scan_cycle_end - scan_start;
+  end
+
   assign raw_end = scan_start + interval;
-  assign reaches_cycle_end = ({1'b0, scan_index} == entry_count[scan_bank] - 9'd1) || time_reached(raw_end, scan_cycle_end);
+  assign overshoot = interval - remaining;
+  assign reaches_cycle_end = ({1'b0, scan_index} == entry_count[scan_bank] - 9'd1) || !overshoot[TIME_W-1];
   assign clipped_end = reaches_cycle_end ? scan_cycle_end : raw_end;
 
   // Decode stage
@@ -196,7 +205,7 @@ module kgw_egress_sched_gate_list
       decoded_gates <= entry_gates;
       decoded_op <= entry_op;
       decoded_event <= scan_start - ((entry_op == GATE_OP_SET_RELEASE) ? scan_release_advance : scan_hold_advance);
-      decoded_empty <= clipped_end == scan_start;
+      decoded_empty <= reaches_cycle_end ? (remaining == '0) : (interval == '0);
     end
   end
 

@@ -48,6 +48,8 @@ module kgw_egress_sched_select
   logic [NUM_TC-1:0] deficit_ok;
   logic deficit_hold;
   logic [NUM_TC-1:0][DEFICIT_W-1:0] deficit;
+  logic [NUM_TC-1:0][DEFICIT_W-1:0] deficit_taken;
+  logic [NUM_TC-1:0][DEFICIT_W-1:0] deficit_refilled;
 
   logic [NUM_TC-1:0] oversize;
   logic [NUM_TC-1:0] eligible;
@@ -85,6 +87,8 @@ module kgw_egress_sched_select
       band_ok[tc] <= deadline_infinite[tc] || time_reached(deadline[tc], now_ahead);
       due[tc] <= staged_desc[tc].from_host || time_reached(now, staged_desc[tc].container_time);
       deficit_ok[tc] <= deficit[tc] >= DEFICIT_W'(staged_desc[tc].length);
+      deficit_taken[tc] <= deficit[tc] - DEFICIT_W'(staged_desc[tc].length);
+      deficit_refilled[tc] <= deficit[tc] + DEFICIT_W'(tc_config[tc].quantum);
     end
   end
 
@@ -201,6 +205,8 @@ module kgw_egress_sched_select
   end
 
   // Deficits, reset when a class runs empty
+  // The new deficits are registered a clock ahead. They are current whenever a class is picked
+  // or refilled, because the clock before holds every deficit and the staged frame is fresh.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deficit <= '0;
@@ -211,9 +217,9 @@ module kgw_egress_sched_select
         if (queue_empty[tc]) begin
           deficit[tc] <= '0;
         end else if (shared_pick && chosen_tc == TC_W'(tc)) begin
-          deficit[tc] <= deficit[tc] - DEFICIT_W'(staged_desc[tc].length);
+          deficit[tc] <= deficit_taken[tc];
         end else if (replenish && replenish_mask[tc]) begin
-          deficit[tc] <= deficit[tc] + DEFICIT_W'(tc_config[tc].quantum);
+          deficit[tc] <= deficit_refilled[tc];
         end
       end
     end

@@ -40,6 +40,7 @@ module kgw_egress_sched_timer
 
   // Margin added to lead and arming time before the adjusted base time
   localparam logic [LINEAR_W-1:0] CHANGE_MARGIN_NS = LINEAR_W'(4096);
+  localparam int unsigned HALF_W = LINEAR_W / 2;
 
   typedef enum logic [2:0] {
     ARM_IDLE,
@@ -64,7 +65,15 @@ module kgw_egress_sched_timer
   step_state_e step_state;
 
   logic [LINEAR_W-1:0] arm_target;
+  logic [HALF_W:0] target_low;
+  logic [HALF_W-1:0] target_high;
+  logic [HALF_W-1:0] target_high_up;
+  logic [HALF_W-1:0] arm_high_up;
+  logic [HALF_W:0] round_low;
   logic [LINEAR_W-1:0] arm_difference;
+  logic [HALF_W:0] difference_low;
+  logic [HALF_W-1:0] difference_high_plain;
+  logic [HALF_W-1:0] difference_high_borrowed;
   logic [31:0] arm_round_up;
 
   logic [LINEAR_W-1:0] step_cycle;
@@ -75,9 +84,15 @@ module kgw_egress_sched_timer
   logic step_swap;
   time_t restart_now;
   logic [LINEAR_W-1:0] restart_difference;
+  logic [HALF_W:0] restart_low;
+  logic [HALF_W-1:0] restart_high_plain;
+  logic [HALF_W-1:0] restart_high_borrowed;
   time_t cycle_start;
 
   logic [LINEAR_W-1:0] near_difference;
+  logic [HALF_W:0] near_low;
+  logic [HALF_W-1:0] near_high_plain;
+  logic [HALF_W-1:0] near_high_borrowed;
   logic near_now;
 
   logic divider_start;
@@ -154,13 +169,20 @@ module kgw_egress_sched_timer
   always_ff @(posedge clk) begin
     unique case (arm_state)
       ARM_IDLE: begin
-        arm_target <= now + LINEAR_W'(packing_lead);
+        target_low <= {1'b0, now[HALF_W-1:0]} + (HALF_W + 1)'(packing_lead);
+        target_high <= now[LINEAR_W-1:HALF_W];
+        target_high_up <= now[LINEAR_W-1:HALF_W] + 1'b1;
       end
       ARM_LEAD: begin
-        arm_target <= arm_target + CHANGE_MARGIN_NS;
+        target_low <= {1'b0, arm_target[HALF_W-1:0]} + (HALF_W + 1)'(CHANGE_MARGIN_NS);
+        target_high <= arm_target[LINEAR_W-1:HALF_W];
+        target_high_up <= arm_target[LINEAR_W-1:HALF_W] + 1'b1;
       end
       ARM_MARGIN: begin
-        arm_difference <= arm_target - admin_base_time;
+        arm_high_up <= arm_target[LINEAR_W-1:HALF_W] + 1'b1;
+        difference_low <= {1'b0, arm_target[HALF_W-1:0]} + {1'b0, ~admin_base_time[HALF_W-1:0]} + 1'b1;
+        difference_high_plain <= arm_target[LINEAR_W-1:HALF_W] - admin_base_time[LINEAR_W-1:HALF_W];
+        difference_high_borrowed <= arm_target[LINEAR_W-1:HALF_W] + ~admin_base_time[LINEAR_W-1:HALF_W];
         arm_round_up <= '0;
       end
       ARM_DIVIDE: begin
@@ -172,6 +194,14 @@ module kgw_egress_sched_timer
       end
     endcase
   end
+
+  // Both upper halves of the difference are registered, so no carry crosses the middle
+  assign arm_difference = {difference_low[HALF_W] ? difference_high_plain : difference_high_borrowed,
+                           difference_low[HALF_W-1:0]};
+
+  // Keep the arming sums as registered halves, the upper half picked by the lower carry
+  assign arm_target = {target_low[HALF_W] ? target_high_up : target_high, target_low[HALF_W-1:0]};
+  assign round_low = {1'b0, arm_target[HALF_W-1:0]} + {1'b0, arm_round_up};
 
   // Decide in the clock of the step, so that the packer hears the restart in the next clock
   always_comb begin
@@ -230,7 +260,9 @@ module kgw_egress_sched_timer
     unique case (step_state)
       STEP_SAMPLE: begin
         restart_now <= now[TIME_W-1:0];
-        restart_difference <= now - oper_base_time;
+        restart_low <= {1'b0, now[HALF_W-1:0]} + {1'b0, ~oper_base_time[HALF_W-1:0]} + 1'b1;
+        restart_high_plain <= now[LINEAR_W-1:HALF_W] - oper_base_time[LINEAR_W-1:HALF_W];
+        restart_high_borrowed <= now[LINEAR_W-1:HALF_W] + ~oper_base_time[LINEAR_W-1:HALF_W];
       end
       STEP_OFFSET: begin
         cycle_start <= oper_base_time[TIME_W-1:0];
@@ -253,9 +285,17 @@ module kgw_egress_sched_timer
   // Adjusted base time within wrap-safe reach of the gate list
   assign near_now = near_difference[LINEAR_W-1] || near_difference[LINEAR_W-1:30] == '0;
 
+  // Register both upper halves of each 64-bit difference, so no carry crosses the middle
   always_ff @(posedge clk) begin
-    near_difference <= next_base_time - now;
+    near_low <= {1'b0, next_base_time[HALF_W-1:0]} + {1'b0, ~now[HALF_W-1:0]} + 1'b1;
+    near_high_plain <= next_base_time[LINEAR_W-1:HALF_W] - now[LINEAR_W-1:HALF_W];
+    near_high_borrowed <= next_base_time[LINEAR_W-1:HALF_W] + ~now[LINEAR_W-1:HALF_W];
   end
+
+  assign near_difference = {near_low[HALF_W] ? near_high_plain : near_high_borrowed,
+                            near_low[HALF_W-1:0]};
+  assign restart_difference = {restart_low[HALF_W] ? restart_high_plain : restart_high_borrowed,
+                               restart_low[HALF_W-1:0]};
 
   // Operating schedule, armed change and swap
   always_ff @(posedge clk) begin
@@ -275,7 +315,8 @@ module kgw_egress_sched_timer
       if (arm_state == ARM_COMPARE && (arm_difference[LINEAR_W-1] || arm_difference == '0)) begin
         next_base_time <= admin_base_time;
       end else if (arm_state == ARM_ROUND) begin
-        next_base_time <= arm_target + LINEAR_W'(arm_round_up);
+        next_base_time <= {round_low[HALF_W] ? arm_high_up : arm_target[LINEAR_W-1:HALF_W],
+                           round_low[HALF_W-1:0]};
       end else if (arm_state == ARM_FINISH) begin
         change_armed <= 1'b1;
       end
