@@ -62,6 +62,17 @@ module kgw_time_base
 
   localparam int unsigned HALF_W = LINEAR_W / 2;
 
+  // Add a step to the seconds as two 24-bit sums, the upper one picked by the lower carry
+  function automatic logic [SECONDS_W-1:0] seconds_add(input logic [SECONDS_W-1:0] seconds,
+                                                       input logic [SECONDS_W-1:0] step,
+                                                       input logic [SECONDS_HIGH_W-1:0] step_high_up);
+    logic [SECONDS_LOW_W:0] low;
+    low = {1'b0, seconds[SECONDS_LOW_W-1:0]} + {1'b0, step[SECONDS_LOW_W-1:0]};
+    return {low[SECONDS_LOW_W] ? seconds[SECONDS_W-1:SECONDS_LOW_W] + step_high_up
+                               : seconds[SECONDS_W-1:SECONDS_LOW_W] + step[SECONDS_W-1:SECONDS_LOW_W],
+            low[SECONDS_LOW_W-1:0]};
+  endfunction
+
   // Add a small amount to a 64-bit value as a 32-bit sum and a select of the upper half
   function automatic logic [LINEAR_W-1:0] add_small(input logic [LINEAR_W-1:0] value,
                                                     input logic [INCREMENT_W:0] amount);
@@ -95,7 +106,6 @@ module kgw_time_base
   logic [FRAC_W-1:0] fraction_q;
   logic [LINEAR_W-1:0] linear_q;
   time_t monotonic_q;
-  logic [FRAC_W-1:0] monotonic_fraction_q;
   logic step_valid_q;
   logic [LINEAR_W-1:0] step_offset_q;
 
@@ -151,8 +161,8 @@ module kgw_time_base
   logic [INCREMENT_W:0] amount_written[NUM_CARRIES];
   logic signed [31:0] wrap_q[NUM_CARRIES];
   logic signed [NANOS_SUM_W-1:0] step_nanos_add_q[NUM_CARRIES][NUM_WRAPS];
-  logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS];
-  logic [SECONDS_HIGH_W-1:0] step_seconds_high_up_q[NUM_WRAPS];
+  logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS+1];
+  logic [SECONDS_HIGH_W-1:0] step_seconds_high_up_q[NUM_WRAPS+1];
   logic [LINEAR_W-1:0] step_linear_add_q[NUM_CARRIES];
   logic [LINEAR_W:0] step_threshold_q[NUM_CARRIES];
   logic [LINEAR_W-1:0] set_base_q[NUM_CARRIES];
@@ -160,22 +170,25 @@ module kgw_time_base
   // Signed step offset parts
   logic signed [NANOS_SUM_W-1:0] step_nanos_signed;
   logic signed [SECONDS_W-1:0] step_seconds_signed;
-  logic [SECONDS_W-1:0] step_seconds_up[NUM_WRAPS];
+  logic [SECONDS_W-1:0] step_seconds_up[NUM_WRAPS+1];
 
   // Next-time datapath
   logic carry;
   logic [FRAC_W-1:0] fraction_sum;
   logic monotonic_carry;
   logic [FRAC_W-1:0] monotonic_fraction_sum;
+  logic [FRAC_W:0] fraction_carry_sum_q;
+  logic [FRAC_W:0] monotonic_carry_sum_q;
   logic [LINEAR_W-1:0] linear_plain[NUM_CARRIES];
   logic [NANOS_W:0] nanos_plain[NUM_CARRIES];
   logic signed [31:0] nanos_wrapped[NUM_CARRIES];
   logic [SECONDS_W-1:0] seconds_plus_one;
   logic signed [NANOS_SUM_W-1:0] nanos_stepped[NUM_CARRIES][NUM_WRAPS];
   logic [SECONDS_W-1:0] seconds_stepped[NUM_WRAPS];
-  logic [SECONDS_LOW_W:0] seconds_stepped_low[NUM_WRAPS];
-  logic [SECONDS_HIGH_W-1:0] seconds_stepped_high[NUM_WRAPS];
-  logic [SECONDS_HIGH_W-1:0] seconds_stepped_high_up[NUM_WRAPS];
+  logic [SECONDS_W-1:0] seconds_sum_q[NUM_WRAPS+1];
+  logic [SECONDS_W-1:0] set_sum_q[NUM_WRAPS];
+  logic seconds_rolled_q;
+  logic set_applied_q;
   logic [LINEAR_W-1:0] linear_stepped[NUM_CARRIES];
   logic step_reached[NUM_CARRIES];
   logic [LINEAR_W-1:0] set_offset[NUM_CARRIES];
@@ -447,7 +460,7 @@ module kgw_time_base
 
   // Upper half of each seconds step plus one, for the carry of the lower half
   always_comb begin
-    for (int w = 0; w < NUM_WRAPS; w++) begin
+    for (int w = 0; w <= NUM_WRAPS; w++) begin
       step_seconds_up[w] = step_seconds_signed + (SECONDS_W'(w - 1) + (SECONDS_W'(1) << SECONDS_LOW_W));
     end
   end
@@ -479,16 +492,37 @@ module kgw_time_base
                                   + step_nanos_signed - wrap_amount(w);
       end
     end
-    for (int w = 0; w < NUM_WRAPS; w++) begin
+    for (int w = 0; w <= NUM_WRAPS; w++) begin
       step_seconds_add_q[w] <= step_seconds_signed + SECONDS_W'(w - 1);
       step_seconds_high_up_q[w] <= step_seconds_up[w][SECONDS_W-1:SECONDS_LOW_W];
     end
   end
 
-  // Fraction carries
-  assign {carry, fraction_sum} = {1'b0, fraction_q} + {1'b0, increment_fraction_q};
-  assign {monotonic_carry, monotonic_fraction_sum} = {1'b0, monotonic_fraction_q}
-                                                     + {1'b0, increment_fraction_q};
+  // Fraction carries, summed a clock ahead
+  // Each sum is formed with the kept and the staged fraction increment, and the register
+  // decode of an increment write only picks between them.
+  assign {carry, fraction_sum} = fraction_carry_sum_q;
+  assign {monotonic_carry, monotonic_fraction_sum} = monotonic_carry_sum_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fraction_carry_sum_q <= '0;
+      monotonic_carry_sum_q <= '0;
+    end else begin
+      if (apply_set) begin
+        fraction_carry_sum_q <= {1'b0, write_increment ? fraction_staged_q : increment_fraction_q};
+      end else if (write_increment) begin
+        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, fraction_staged_q};
+      end else begin
+        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, increment_fraction_q};
+      end
+      if (write_increment) begin
+        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, fraction_staged_q};
+      end else begin
+        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, increment_fraction_q};
+      end
+    end
+  end
 
   // Both carry cases in parallel, picked late by the carry
   always_comb begin
@@ -506,19 +540,28 @@ module kgw_time_base
         nanos_stepped[c][w] = signed'(NANOS_SUM_W'(nanos_q)) + step_nanos_add_q[c][w];
       end
     end
-    // Split the 48-bit step sums, upper half picked by the lower carry
+    // Take the stepped seconds from sums registered a clock ahead, for the seconds of the
+    // last clock, those after a carry from the nanoseconds, or those of a time set
     for (int w = 0; w < NUM_WRAPS; w++) begin
-      seconds_stepped_low[w] = {1'b0, seconds_q[SECONDS_LOW_W-1:0]}
-                               + {1'b0, step_seconds_add_q[w][SECONDS_LOW_W-1:0]};
-      seconds_stepped_high[w] = seconds_q[SECONDS_W-1:SECONDS_LOW_W]
-                                + step_seconds_add_q[w][SECONDS_W-1:SECONDS_LOW_W];
-      seconds_stepped_high_up[w] = seconds_q[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
-      seconds_stepped[w][SECONDS_LOW_W-1:0] = seconds_stepped_low[w][SECONDS_LOW_W-1:0];
-      seconds_stepped[w][SECONDS_W-1:SECONDS_LOW_W] = seconds_stepped_low[w][SECONDS_LOW_W]
-                                                      ? seconds_stepped_high_up[w]
-                                                      : seconds_stepped_high[w];
+      if (set_applied_q) begin
+        seconds_stepped[w] = set_sum_q[w];
+      end else if (seconds_rolled_q) begin
+        seconds_stepped[w] = seconds_sum_q[w+1];
+      end else begin
+        seconds_stepped[w] = seconds_sum_q[w];
+      end
     end
     seconds_plus_one = seconds_q + 1'b1;
+  end
+
+  // Register the 48-bit step sums, each split with its upper half picked by the lower carry
+  always_ff @(posedge clk) begin
+    for (int w = 0; w <= NUM_WRAPS; w++) begin
+      seconds_sum_q[w] <= seconds_add(seconds_q, step_seconds_add_q[w], step_seconds_high_up_q[w]);
+    end
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      set_sum_q[w] <= seconds_add(set_seconds_q, step_seconds_add_q[w], step_seconds_high_up_q[w]);
+    end
   end
 
   // Pick the wrap whose nanoseconds land in range
@@ -545,12 +588,14 @@ module kgw_time_base
       fraction_q <= '0;
       linear_q <= '0;
       monotonic_q <= '0;
-      monotonic_fraction_q <= '0;
       step_valid_q <= 1'b0;
       step_offset_q <= '0;
+      seconds_rolled_q <= 1'b0;
+      set_applied_q <= 1'b0;
     end else begin
+      seconds_rolled_q <= !apply_set && !apply_step && !nanos_wrapped[carry][31];
+      set_applied_q <= apply_set;
       monotonic_q <= monotonic_q + TIME_W'(increment_ns_q) + TIME_W'(monotonic_carry);
-      monotonic_fraction_q <= monotonic_fraction_sum;
       step_valid_q <= apply_set || apply_step;
       if (apply_set) begin
         seconds_q <= set_seconds_q;
