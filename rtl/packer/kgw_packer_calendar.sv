@@ -60,9 +60,19 @@ module kgw_packer_calendar
   cal_state_e state;
 
   logic [LINEAR_W-1:0] linear_held;
+  logic [HALF_W-1:0]   linear_held_up;
+  logic [HALF_W:0]     shifted_low;
   time_t               lead_held;
   logic [LINEAR_W-1:0] shifted_time;
   logic [LINEAR_W-1:0] snapshot_time;
+  logic [LINEAR_W-1:0] position_base;
+  logic [LINEAR_W-1:0] position_offset;
+  logic                position_after;
+  logic                position_unequal;
+  logic [HALF_W:0]     offset_low;
+  logic [HALF_W:0]     offset_high_plain;
+  logic [HALF_W:0]     offset_high_carried;
+  logic [HALF_W:0]     offset_high;
   logic [LINEAR_W-1:0] cycle_start;
   logic [HALF_W-1:0]   snapshot_high_down;
   logic [HALF_W-1:0]   snapshot_high_up;
@@ -99,10 +109,16 @@ module kgw_packer_calendar
   slot_fire_t fifo_in_data;
 
   // Shift time by the packing lead, from registered inputs
+  // The upper half plus one is registered with the time, so the sum is one 32-bit carry chain
+  // and a select.
+  assign shifted_low = {1'b0, linear_held[HALF_W-1:0]} + (HALF_W + 1)'(lead_held);
+
   always_ff @(posedge clk) begin
     linear_held <= linear_ns;
+    linear_held_up <= linear_ns[LINEAR_W-1:HALF_W] + 1'b1;
     lead_held <= packing_lead;
-    shifted_time <= linear_held + LINEAR_W'(lead_held);
+    shifted_time <= {shifted_low[HALF_W] ? linear_held_up : linear_held[LINEAR_W-1:HALF_W],
+                     shifted_low[HALF_W-1:0]};
   end
 
   // Treat a change as armed until this counter has swapped to it
@@ -161,13 +177,13 @@ module kgw_packer_calendar
     .clk(clk),
     .rst_n(rst_n),
     .start(divider_start),
-    .dividend(snapshot_time - base_time),
+    .dividend(position_offset),
     .divisor(own_cycle_time),
     .done(divider_done),
     .remainder(remainder)
   );
 
-  assign divider_start = (state == CAL_POSITION) && (snapshot_time > base_time);
+  assign divider_start = (state == CAL_POSITION) && position_after;
 
   // Step the counter
   always_ff @(posedge clk) begin
@@ -207,7 +223,7 @@ module kgw_packer_calendar
           end
 
           CAL_POSITION: begin
-            if (snapshot_time > base_time) begin
+            if (position_after) begin
               state <= CAL_DIVIDE;
             end else begin
               state <= CAL_FETCH;
@@ -285,6 +301,11 @@ module kgw_packer_calendar
     end
   end
 
+  // Subtract the base time as registered 32-bit halves, the upper one picked by the lower carry
+  assign offset_high = offset_low[HALF_W] ? offset_high_carried : offset_high_plain;
+  assign position_offset = {offset_high[HALF_W-1:0], offset_low[HALF_W-1:0]};
+  assign position_after = offset_high[HALF_W] && position_unequal;
+
   // Split the 64-bit sums into halves
   // The upper half plus or minus one is registered a clock ahead, so each sum is one 32-bit
   // carry chain and a select. Only CAL_ALIGN_UP sums cycle_start in the clock after it is
@@ -319,12 +340,19 @@ module kgw_packer_calendar
       end
 
       // The shifted time now includes a step seen with the restart
+      // Take the base time and the offset from it in this clock, so the divider loads registers.
       CAL_SAMPLE: begin
         snapshot_time <= shifted_time;
+        position_base <= base_time;
+        offset_low <= {1'b0, shifted_time[HALF_W-1:0]} + {1'b0, ~base_time[HALF_W-1:0]} + 1'b1;
+        offset_high_plain <= {1'b0, shifted_time[LINEAR_W-1:HALF_W]} + {1'b0, ~base_time[LINEAR_W-1:HALF_W]};
+        offset_high_carried <= {1'b0, shifted_time[LINEAR_W-1:HALF_W]} + {1'b0, ~base_time[LINEAR_W-1:HALF_W]}
+                               + 1'b1;
+        position_unequal <= shifted_time != base_time;
       end
 
       CAL_POSITION: begin
-        cycle_start <= base_time;
+        cycle_start <= position_base;
       end
 
       CAL_ALIGN: begin
