@@ -119,6 +119,8 @@ module kgw_egress_sched_gate_list
   logic [31:0] scan_release_advance;
   time_t raw_end;
   time_t remaining;
+  time_t release_event;
+  time_t hold_event;
   time_t overshoot;
   logic reaches_cycle_end;
   time_t clipped_end;
@@ -186,10 +188,13 @@ module kgw_egress_sched_gate_list
   assign interval = ram_rd_data[31:0];
   assign entry_gates = ram_rd_data[39:32];
   assign entry_op = gate_op_e'(ram_rd_data[41:40]);
-  // Register the time left in the cycle a clock ahead, so the entry's interval meets one adder
-  // per result. The scan start and cycle end are stable from the read to the decode.
+  // Register the time left in the cycle and both event times a clock ahead, so the entry meets
+  // at most one adder per result. The scan start, cycle end and the advances of the scanned
+  // bank are stable from the read to the decode.
   always_ff @(posedge clk) begin
     remaining <= scan_cycle_end - scan_start;
+    release_event <= scan_start - scan_release_advance;
+    hold_event <= scan_start - scan_hold_advance;
   end
 
   assign raw_end = scan_start + interval;
@@ -204,7 +209,7 @@ module kgw_egress_sched_gate_list
       decoded_wraps <= reaches_cycle_end;
       decoded_gates <= entry_gates;
       decoded_op <= entry_op;
-      decoded_event <= scan_start - ((entry_op == GATE_OP_SET_RELEASE) ? scan_release_advance : scan_hold_advance);
+      decoded_event <= (entry_op == GATE_OP_SET_RELEASE) ? release_event : hold_event;
       decoded_empty <= reaches_cycle_end ? (remaining == '0) : (interval == '0);
     end
   end
