@@ -104,6 +104,8 @@ module kgw_packer_select
   logic [NUM_CAN-1:0] candidate;
   logic [NUM_CAN-1:0] oldest;
   logic [NUM_CAN-1:0] fits;
+  logic [RECORD_BYTES_W:0] bytes_after [NUM_CAN];
+  logic [RECORD_BYTES_W-1:0] step_bytes_after;
   logic [NUM_CAN-1:0] finished;
   logic       any_expired;
   can_ch_t    expired_channel;
@@ -202,9 +204,9 @@ module kgw_packer_select
       resolved[channel] = head_valid[channel] || empty[channel];
       expired[channel] = head_valid[channel] && head[channel].expired;
       candidate[channel] = head_valid[channel] && head[channel].aged && !blocked[channel];
+      bytes_after[channel] = {1'b0, selected_bytes} + (RECORD_BYTES_W + 1)'(head[channel].record.length);
       fits[channel] = (selected_count < RECORD_COUNT_W'(CONTAINER_MAX_RECORDS))
-                      && ({1'b0, selected_bytes} + (RECORD_BYTES_W + 1)'(head[channel].record.length)
-                          <= (RECORD_BYTES_W + 1)'(CONTAINER_MAX_RECORD_BYTES));
+                      && (bytes_after[channel] <= (RECORD_BYTES_W + 1)'(CONTAINER_MAX_RECORD_BYTES));
       finished[channel] = empty[channel] || blocked[channel];
       if (expired[channel]) begin
         any_expired = 1'b1;
@@ -284,13 +286,16 @@ module kgw_packer_select
     end
   end
 
+  // Pick the byte count from the per-channel sums of the fit check, so no adder follows the pick
   always_comb begin
     pop = '0;
     step_record = head[0].record;
+    step_bytes_after = bytes_after[0][RECORD_BYTES_W-1:0];
     for (int channel = 0; channel < NUM_CAN; channel++) begin
       if (step_channel == CAN_CH_W'(channel)) begin
         pop[channel] = step_drop || step_take;
         step_record = head[channel].record;
+        step_bytes_after = bytes_after[channel][RECORD_BYTES_W-1:0];
       end
     end
   end
@@ -376,7 +381,7 @@ module kgw_packer_select
         SEL_SELECT: begin
           if (step_take) begin
             selected_count <= selected_count + 1'b1;
-            selected_bytes <= selected_bytes + RECORD_BYTES_W'(step_record.length);
+            selected_bytes <= step_bytes_after;
           end
 
           if (!any_expired) begin
