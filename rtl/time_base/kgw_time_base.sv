@@ -62,16 +62,6 @@ module kgw_time_base
 
   localparam int unsigned HALF_W = LINEAR_W / 2;
 
-  // Add a step to the seconds as two 24-bit sums, the upper one picked by the lower carry
-  function automatic logic [SECONDS_W-1:0] seconds_add(input logic [SECONDS_W-1:0] seconds,
-                                                       input logic [SECONDS_W-1:0] step,
-                                                       input logic [SECONDS_HIGH_W-1:0] step_high_up);
-    logic [SECONDS_LOW_W:0] low;
-    low = {1'b0, seconds[SECONDS_LOW_W-1:0]} + {1'b0, step[SECONDS_LOW_W-1:0]};
-    return {low[SECONDS_LOW_W] ? seconds[SECONDS_W-1:SECONDS_LOW_W] + step_high_up
-                               : seconds[SECONDS_W-1:SECONDS_LOW_W] + step[SECONDS_W-1:SECONDS_LOW_W],
-            low[SECONDS_LOW_W-1:0]};
-  endfunction
 
   // Add a small amount to a 64-bit value as a 32-bit sum and a select of the upper half
   function automatic logic [LINEAR_W-1:0] add_small(input logic [LINEAR_W-1:0] value,
@@ -185,8 +175,14 @@ module kgw_time_base
   logic [SECONDS_W-1:0] seconds_plus_one;
   logic signed [NANOS_SUM_W-1:0] nanos_stepped[NUM_CARRIES][NUM_WRAPS];
   logic [SECONDS_W-1:0] seconds_stepped[NUM_WRAPS];
-  logic [SECONDS_W-1:0] seconds_sum_q[NUM_WRAPS+1];
-  logic [SECONDS_W-1:0] set_sum_q[NUM_WRAPS];
+  logic [SECONDS_W-1:0] seconds_sum[NUM_WRAPS+1];
+  logic [SECONDS_W-1:0] set_sum[NUM_WRAPS];
+  logic [SECONDS_LOW_W:0] seconds_low_q[NUM_WRAPS+1];
+  logic [SECONDS_HIGH_W-1:0] seconds_high_q[NUM_WRAPS+1];
+  logic [SECONDS_HIGH_W-1:0] seconds_high_up_q[NUM_WRAPS+1];
+  logic [SECONDS_LOW_W:0] set_low_q[NUM_WRAPS];
+  logic [SECONDS_HIGH_W-1:0] set_high_q[NUM_WRAPS];
+  logic [SECONDS_HIGH_W-1:0] set_high_up_q[NUM_WRAPS];
   logic seconds_rolled_q;
   logic set_applied_q;
   logic [LINEAR_W-1:0] linear_stepped[NUM_CARRIES];
@@ -544,23 +540,42 @@ module kgw_time_base
     // last clock, those after a carry from the nanoseconds, or those of a time set
     for (int w = 0; w < NUM_WRAPS; w++) begin
       if (set_applied_q) begin
-        seconds_stepped[w] = set_sum_q[w];
+        seconds_stepped[w] = set_sum[w];
       end else if (seconds_rolled_q) begin
-        seconds_stepped[w] = seconds_sum_q[w+1];
+        seconds_stepped[w] = seconds_sum[w+1];
       end else begin
-        seconds_stepped[w] = seconds_sum_q[w];
+        seconds_stepped[w] = seconds_sum[w];
       end
     end
     seconds_plus_one = seconds_q + 1'b1;
   end
 
-  // Register the 48-bit step sums, each split with its upper half picked by the lower carry
+  // Register the 48-bit step sums as a lower half and both upper halves, picked by the carry
   always_ff @(posedge clk) begin
     for (int w = 0; w <= NUM_WRAPS; w++) begin
-      seconds_sum_q[w] <= seconds_add(seconds_q, step_seconds_add_q[w], step_seconds_high_up_q[w]);
+      seconds_low_q[w] <= {1'b0, seconds_q[SECONDS_LOW_W-1:0]}
+                          + {1'b0, step_seconds_add_q[w][SECONDS_LOW_W-1:0]};
+      seconds_high_q[w] <= seconds_q[SECONDS_W-1:SECONDS_LOW_W]
+                           + step_seconds_add_q[w][SECONDS_W-1:SECONDS_LOW_W];
+      seconds_high_up_q[w] <= seconds_q[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
     end
     for (int w = 0; w < NUM_WRAPS; w++) begin
-      set_sum_q[w] <= seconds_add(set_seconds_q, step_seconds_add_q[w], step_seconds_high_up_q[w]);
+      set_low_q[w] <= {1'b0, set_seconds_q[SECONDS_LOW_W-1:0]}
+                      + {1'b0, step_seconds_add_q[w][SECONDS_LOW_W-1:0]};
+      set_high_q[w] <= set_seconds_q[SECONDS_W-1:SECONDS_LOW_W]
+                       + step_seconds_add_q[w][SECONDS_W-1:SECONDS_LOW_W];
+      set_high_up_q[w] <= set_seconds_q[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w <= NUM_WRAPS; w++) begin
+      seconds_sum[w] = {seconds_low_q[w][SECONDS_LOW_W] ? seconds_high_up_q[w] : seconds_high_q[w],
+                        seconds_low_q[w][SECONDS_LOW_W-1:0]};
+    end
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      set_sum[w] = {set_low_q[w][SECONDS_LOW_W] ? set_high_up_q[w] : set_high_q[w],
+                    set_low_q[w][SECONDS_LOW_W-1:0]};
     end
   end
 
