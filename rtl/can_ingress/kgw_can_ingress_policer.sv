@@ -35,6 +35,8 @@ module kgw_can_ingress_policer
   localparam int unsigned SUM_W = TOKEN_W + 2;
   localparam int unsigned ELAPSED_LOW_W = TIME_W / 2;
   localparam int unsigned ELAPSED_HIGH_W = TIME_W - ELAPSED_LOW_W;
+  localparam int unsigned RATE_LOW_W = RATE_W / 2;
+  localparam int unsigned RATE_HIGH_W = RATE_W - RATE_LOW_W;
 
   typedef struct packed {
     op_t                 op;
@@ -92,8 +94,10 @@ module kgw_can_ingress_policer
   logic [RATE_W-1:0] s5_rate;
   logic [BURST_W-1:0] s5_burst;
   logic [RECORD_LEN_W-1:0] s5_bytes;
-  logic [RATE_W+ELAPSED_LOW_W-1:0] s6_product_low;
-  logic [RATE_W+ELAPSED_HIGH_W-1:0] s6_product_high;
+  logic [RATE_LOW_W+ELAPSED_LOW_W-1:0] s6_product_low_low;
+  logic [RATE_HIGH_W+ELAPSED_LOW_W-1:0] s6_product_low_high;
+  logic [RATE_LOW_W+ELAPSED_HIGH_W-1:0] s6_product_high_low;
+  logic [RATE_HIGH_W+ELAPSED_HIGH_W-1:0] s6_product_high_high;
   logic [SCALED_BURST_W-1:0] s6_burst_scaled;
   logic [SCALED_COST_W-1:0] s6_cost_scaled;
   logic [TOKEN_W-1:0] s7_gain;
@@ -299,14 +303,19 @@ module kgw_can_ingress_policer
     s6_unlimited <= s5_unlimited;
     s6_last <= s5_last;
     s6_tokens <= s5_tokens;
-    s6_product_low <= s5_elapsed[ELAPSED_LOW_W-1:0] * s5_rate;
-    s6_product_high <= s5_elapsed[TIME_W-1:ELAPSED_LOW_W] * s5_rate;
+    s6_product_low_low <= s5_elapsed[ELAPSED_LOW_W-1:0] * s5_rate[RATE_LOW_W-1:0];
+    s6_product_low_high <= s5_elapsed[ELAPSED_LOW_W-1:0] * s5_rate[RATE_W-1:RATE_LOW_W];
+    s6_product_high_low <= s5_elapsed[TIME_W-1:ELAPSED_LOW_W] * s5_rate[RATE_LOW_W-1:0];
+    s6_product_high_high <= s5_elapsed[TIME_W-1:ELAPSED_LOW_W] * s5_rate[RATE_W-1:RATE_LOW_W];
     s6_burst_scaled <= burst_thousands(s5_burst);
     s6_cost_scaled <= cost_thousands(s5_bytes);
   end
 
   // Gain saturates just under 2^42, above every cap, so the result is exact
-  assign s6_gain_full = GAIN_W'(s6_product_low) + (GAIN_W'(s6_product_high) << ELAPSED_LOW_W);
+  assign s6_gain_full = GAIN_W'(s6_product_low_low)
+                        + (GAIN_W'(s6_product_low_high) << RATE_LOW_W)
+                        + (GAIN_W'(s6_product_high_low) << ELAPSED_LOW_W)
+                        + (GAIN_W'(s6_product_high_high) << (ELAPSED_LOW_W + RATE_LOW_W));
   assign s6_cap = {s6_burst_scaled, 16'd0};
   assign s6_cost = {{(TOKEN_W - SCALED_COST_W - 16) {1'b0}}, s6_cost_scaled, 16'd0};
 
