@@ -118,12 +118,11 @@ module kgw_packer_prefetch
 
   assign issue = |eligible;
 
+  // Select by the one-hot grant as an AND-OR, so each grant line drives one handle's gates
   always_comb begin
-    issue_handle = next_handle[0];
+    issue_handle = '0;
     for (int channel = 0; channel < NUM_CAN; channel++) begin
-      if (grant[channel]) begin
-        issue_handle = next_handle[channel];
-      end
+      issue_handle = issue_handle | ({CELL_W{grant[channel]}} & next_handle[channel]);
     end
   end
 
