@@ -121,6 +121,8 @@ module kgw_egress_sched_gate_list
   time_t remaining;
   time_t release_event;
   time_t hold_event;
+  time_t wrap_cycle_end;
+  time_t cut_cycle_end;
   time_t overshoot;
   logic reaches_cycle_end;
   time_t clipped_end;
@@ -188,13 +190,15 @@ module kgw_egress_sched_gate_list
   assign interval = ram_rd_data[31:0];
   assign entry_gates = ram_rd_data[39:32];
   assign entry_op = gate_op_e'(ram_rd_data[41:40]);
-  // Register the time left in the cycle and both event times a clock ahead, so the entry meets
-  // at most one adder per result. The scan start, cycle end and the advances of the scanned
-  // bank are stable from the read to the decode.
+  // Register the time left in the cycle, both event times and both next cycle ends a clock
+  // ahead, so the entry meets at most one adder per result. The scan start, cycle end and the
+  // values of the scanned bank are stable from the read to the push.
   always_ff @(posedge clk) begin
     remaining <= scan_cycle_end - scan_start;
     release_event <= scan_start - scan_release_advance;
     hold_event <= scan_start - scan_hold_advance;
+    wrap_cycle_end <= scan_cycle_end + scan_cycle_time;
+    cut_cycle_end <= swap_time + admin_cycle_time;
   end
 
   assign raw_end = scan_start + interval;
@@ -231,12 +235,12 @@ module kgw_egress_sched_gate_list
       pushed.swaps = 1'b1;
       pushed.next_bank = admin_bank;
       pushed.next_index = '0;
-      pushed.next_cycle_end = swap_time + admin_cycle_time;
+      pushed.next_cycle_end = cut_cycle_end;
     end else if (decoded_wraps) begin
       pushed.end_time = decoded_end;
       pushed.next_bank = scan_bank;
       pushed.next_index = '0;
-      pushed.next_cycle_end = scan_cycle_end + scan_cycle_time;
+      pushed.next_cycle_end = wrap_cycle_end;
     end else begin
       pushed.end_time = decoded_end;
       pushed.next_bank = scan_bank;
