@@ -57,9 +57,19 @@ module kgw_packer_calendar
 
   localparam int unsigned HALF_W = LINEAR_W / 2;
 
+  // Compare two 64-bit times by their halves, which keeps the compare off one long chain
+  function automatic logic at_or_after(input logic [LINEAR_W-1:0] time_a,
+                                       input logic [LINEAR_W-1:0] time_b);
+    return (time_a[LINEAR_W-1:HALF_W] > time_b[LINEAR_W-1:HALF_W])
+           || ((time_a[LINEAR_W-1:HALF_W] == time_b[LINEAR_W-1:HALF_W])
+               && (time_a[HALF_W-1:0] >= time_b[HALF_W-1:0]));
+  endfunction
+
   cal_state_e state;
 
   logic [LINEAR_W-1:0] linear_held;
+  logic [LINEAR_W-1:0] next_base_held;
+  logic                change_seen;
   logic [HALF_W-1:0]   linear_held_up;
   logic [HALF_W:0]     shifted_low;
   time_t               lead_held;
@@ -113,6 +123,20 @@ module kgw_packer_calendar
   // and a select.
   assign shifted_low = {1'b0, linear_held[HALF_W-1:0]} + (HALF_W + 1)'(lead_held);
 
+  // Hold the adjusted base time here, a clock after the timer, and treat the change as armed
+  // from the clock after change_armed rises, so the held value is current whenever it is read.
+  always_ff @(posedge clk) begin
+    next_base_held <= next_base_time;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      change_seen <= 1'b0;
+    end else begin
+      change_seen <= change_armed;
+    end
+  end
+
   always_ff @(posedge clk) begin
     linear_held <= linear_ns;
     linear_held_up <= linear_ns[LINEAR_W-1:HALF_W] + 1'b1;
@@ -122,7 +146,7 @@ module kgw_packer_calendar
   end
 
   // Treat a change as armed until this counter has swapped to it
-  assign armed = change_armed && !swap_done;
+  assign armed = change_armed && change_seen && !swap_done;
 
   assign admin_length = bank_length[!operating_bank];
   assign operating_length = bank_length[operating_bank];
@@ -261,7 +285,7 @@ module kgw_packer_calendar
           end
 
           CAL_CHECK: begin
-            if (armed && due_time >= next_base_time) begin
+            if (armed && at_or_after(due_time, next_base_held)) begin
               state <= CAL_SWAP_WAIT;
             end else if (shifted_time >= due_time && fifo_in_ready) begin
               slot_index <= slot_index + 1'b1;
@@ -274,7 +298,7 @@ module kgw_packer_calendar
           end
 
           CAL_NEXT_CYCLE: begin
-            if (armed && next_start >= next_base_time) begin
+            if (armed && at_or_after(next_start, next_base_held)) begin
               state <= CAL_SWAP_WAIT;
             end else if (shifted_time >= cycle_start) begin
               slot_index <= '0;
@@ -285,7 +309,7 @@ module kgw_packer_calendar
           CAL_SWAP_WAIT: begin
             if (!armed) begin
               state <= CAL_FETCH;
-            end else if (shifted_time >= next_base_time) begin
+            end else if (at_or_after(shifted_time, next_base_held)) begin
               operating_bank <= !operating_bank;
               swap_done <= 1'b1;
               slot_index <= '0;
@@ -384,14 +408,14 @@ module kgw_packer_calendar
       end
 
       CAL_NEXT_CYCLE: begin
-        if (!(armed && next_start >= next_base_time) && shifted_time >= cycle_start) begin
+        if (!(armed && at_or_after(next_start, next_base_held)) && shifted_time >= cycle_start) begin
           cycle_start <= next_start;
         end
       end
 
       CAL_SWAP_WAIT: begin
-        if (armed && shifted_time >= next_base_time) begin
-          cycle_start <= next_base_time;
+        if (armed && at_or_after(shifted_time, next_base_held)) begin
+          cycle_start <= next_base_held;
           own_cycle_time <= next_cycle_time;
         end
       end
@@ -403,7 +427,7 @@ module kgw_packer_calendar
 
   // Queue fired slots for the builder
   assign fifo_in_valid = (state == CAL_CHECK) && operational && running && !restart
-                         && !(armed && due_time >= next_base_time) && (shifted_time >= due_time);
+                         && !(armed && at_or_after(due_time, next_base_held)) && (shifted_time >= due_time);
   assign fifo_in_data.stream = due_stream;
   assign fifo_in_data.container_time = due_time;
 
