@@ -118,6 +118,12 @@ module kgw_egress_sched_gate_list
   logic [31:0] scan_hold_advance;
   logic [31:0] scan_release_advance;
   time_t raw_end;
+  time_t remaining;
+  time_t release_event;
+  time_t hold_event;
+  time_t wrap_cycle_end;
+  time_t cut_cycle_end;
+  time_t overshoot;
   logic reaches_cycle_end;
   time_t clipped_end;
   logic [31:0] interval;
@@ -184,8 +190,20 @@ module kgw_egress_sched_gate_list
   assign interval = ram_rd_data[31:0];
   assign entry_gates = ram_rd_data[39:32];
   assign entry_op = gate_op_e'(ram_rd_data[41:40]);
+  // Register the time left in the cycle, both event times and both next cycle ends a clock
+  // ahead, so the entry meets at most one adder per result. The scan start, cycle end and the
+  // values of the scanned bank are stable from the read to the push.
+  always_ff @(posedge clk) begin
+    remaining <= scan_cycle_end - scan_start;
+    release_event <= scan_start - scan_release_advance;
+    hold_event <= scan_start - scan_hold_advance;
+    wrap_cycle_end <= scan_cycle_end + scan_cycle_time;
+    cut_cycle_end <= swap_time + admin_cycle_time;
+  end
+
   assign raw_end = scan_start + interval;
-  assign reaches_cycle_end = ({1'b0, scan_index} == entry_count[scan_bank] - 9'd1) || time_reached(raw_end, scan_cycle_end);
+  assign overshoot = interval - remaining;
+  assign reaches_cycle_end = ({1'b0, scan_index} == entry_count[scan_bank] - 9'd1) || !overshoot[TIME_W-1];
   assign clipped_end = reaches_cycle_end ? scan_cycle_end : raw_end;
 
   // Decode stage
@@ -195,8 +213,8 @@ module kgw_egress_sched_gate_list
       decoded_wraps <= reaches_cycle_end;
       decoded_gates <= entry_gates;
       decoded_op <= entry_op;
-      decoded_event <= scan_start - ((entry_op == GATE_OP_SET_RELEASE) ? scan_release_advance : scan_hold_advance);
-      decoded_empty <= clipped_end == scan_start;
+      decoded_event <= (entry_op == GATE_OP_SET_RELEASE) ? release_event : hold_event;
+      decoded_empty <= reaches_cycle_end ? (remaining == '0) : (interval == '0);
     end
   end
 
@@ -217,12 +235,12 @@ module kgw_egress_sched_gate_list
       pushed.swaps = 1'b1;
       pushed.next_bank = admin_bank;
       pushed.next_index = '0;
-      pushed.next_cycle_end = swap_time + admin_cycle_time;
+      pushed.next_cycle_end = cut_cycle_end;
     end else if (decoded_wraps) begin
       pushed.end_time = decoded_end;
       pushed.next_bank = scan_bank;
       pushed.next_index = '0;
-      pushed.next_cycle_end = scan_cycle_end + scan_cycle_time;
+      pushed.next_cycle_end = wrap_cycle_end;
     end else begin
       pushed.end_time = decoded_end;
       pushed.next_bank = scan_bank;

@@ -57,12 +57,32 @@ module kgw_packer_calendar
 
   localparam int unsigned HALF_W = LINEAR_W / 2;
 
+  // Compare two 64-bit times by their halves, which keeps the compare off one long chain
+  function automatic logic at_or_after(input logic [LINEAR_W-1:0] time_a,
+                                       input logic [LINEAR_W-1:0] time_b);
+    return (time_a[LINEAR_W-1:HALF_W] > time_b[LINEAR_W-1:HALF_W])
+           || ((time_a[LINEAR_W-1:HALF_W] == time_b[LINEAR_W-1:HALF_W])
+               && (time_a[HALF_W-1:0] >= time_b[HALF_W-1:0]));
+  endfunction
+
   cal_state_e state;
 
   logic [LINEAR_W-1:0] linear_held;
+  logic [LINEAR_W-1:0] next_base_held;
+  logic                change_seen;
+  logic [HALF_W-1:0]   linear_held_up;
+  logic [HALF_W:0]     shifted_low;
   time_t               lead_held;
   logic [LINEAR_W-1:0] shifted_time;
   logic [LINEAR_W-1:0] snapshot_time;
+  logic [LINEAR_W-1:0] position_base;
+  logic [LINEAR_W-1:0] position_offset;
+  logic                position_after;
+  logic                position_unequal;
+  logic [HALF_W:0]     offset_low;
+  logic [HALF_W:0]     offset_high_plain;
+  logic [HALF_W:0]     offset_high_carried;
+  logic [HALF_W:0]     offset_high;
   logic [LINEAR_W-1:0] cycle_start;
   logic [HALF_W-1:0]   snapshot_high_down;
   logic [HALF_W-1:0]   snapshot_high_up;
@@ -101,14 +121,34 @@ module kgw_packer_calendar
   slot_fire_t fifo_in_data;
 
   // Shift time by the packing lead, from registered inputs
+  // The upper half plus one is registered with the time, so the sum is one 32-bit carry chain
+  // and a select.
+  assign shifted_low = {1'b0, linear_held[HALF_W-1:0]} + (HALF_W + 1)'(lead_held);
+
+  // Hold the adjusted base time here, a clock after the timer, and treat the change as armed
+  // from the clock after change_armed rises, so the held value is current whenever it is read.
+  always_ff @(posedge clk) begin
+    next_base_held <= next_base_time;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      change_seen <= 1'b0;
+    end else begin
+      change_seen <= change_armed;
+    end
+  end
+
   always_ff @(posedge clk) begin
     linear_held <= linear_ns;
+    linear_held_up <= linear_ns[LINEAR_W-1:HALF_W] + 1'b1;
     lead_held <= packing_lead;
-    shifted_time <= linear_held + LINEAR_W'(lead_held);
+    shifted_time <= {shifted_low[HALF_W] ? linear_held_up : linear_held[LINEAR_W-1:HALF_W],
+                     shifted_low[HALF_W-1:0]};
   end
 
   // Treat a change as armed until this counter has swapped to it
-  assign armed = change_armed && !swap_done;
+  assign armed = change_armed && change_seen && !swap_done;
 
   // Count while the timer runs or a change is armed
   // The timer raises running only at its gate list swap, a lead after the calendar swap, so the
@@ -168,13 +208,13 @@ module kgw_packer_calendar
     .clk(clk),
     .rst_n(rst_n),
     .start(divider_start),
-    .dividend(snapshot_time - own_base_time),
+    .dividend(position_offset),
     .divisor(own_cycle_time),
     .done(divider_done),
     .remainder(remainder)
   );
 
-  assign divider_start = (state == CAL_POSITION) && (snapshot_time > own_base_time);
+  assign divider_start = (state == CAL_POSITION) && position_after;
 
   // Step the counter
   always_ff @(posedge clk) begin
@@ -218,7 +258,7 @@ module kgw_packer_calendar
           end
 
           CAL_POSITION: begin
-            if (snapshot_time > own_base_time) begin
+            if (position_after) begin
               state <= CAL_DIVIDE;
             end else begin
               state <= CAL_FETCH;
@@ -256,7 +296,7 @@ module kgw_packer_calendar
           end
 
           CAL_CHECK: begin
-            if (armed && due_time >= next_base_time) begin
+            if (armed && at_or_after(due_time, next_base_held)) begin
               state <= CAL_SWAP_WAIT;
             end else if (shifted_time >= due_time && fifo_in_ready) begin
               slot_index <= slot_index + 1'b1;
@@ -269,7 +309,7 @@ module kgw_packer_calendar
           end
 
           CAL_NEXT_CYCLE: begin
-            if (armed && next_start >= next_base_time) begin
+            if (armed && at_or_after(next_start, next_base_held)) begin
               state <= CAL_SWAP_WAIT;
             end else if (shifted_time >= cycle_start) begin
               slot_index <= '0;
@@ -280,7 +320,7 @@ module kgw_packer_calendar
           CAL_SWAP_WAIT: begin
             if (!armed) begin
               state <= CAL_FETCH;
-            end else if (shifted_time >= next_base_time) begin
+            end else if (at_or_after(shifted_time, next_base_held)) begin
               operating_bank <= !operating_bank;
               swap_done <= 1'b1;
               slot_index <= '0;
@@ -295,6 +335,11 @@ module kgw_packer_calendar
       end
     end
   end
+
+  // Subtract the base time as registered 32-bit halves, the upper one picked by the lower carry
+  assign offset_high = offset_low[HALF_W] ? offset_high_carried : offset_high_plain;
+  assign position_offset = {offset_high[HALF_W-1:0], offset_low[HALF_W-1:0]};
+  assign position_after = offset_high[HALF_W] && position_unequal;
 
   // Split the 64-bit sums into halves
   // The upper half plus or minus one is registered a clock ahead, so each sum is one 32-bit
@@ -332,12 +377,19 @@ module kgw_packer_calendar
       end
 
       // The shifted time now includes a step seen with the restart
+      // Take the base time and the offset from it in this clock, so the divider loads registers.
       CAL_SAMPLE: begin
         snapshot_time <= shifted_time;
+        position_base <= own_base_time;
+        offset_low <= {1'b0, shifted_time[HALF_W-1:0]} + {1'b0, ~own_base_time[HALF_W-1:0]} + 1'b1;
+        offset_high_plain <= {1'b0, shifted_time[LINEAR_W-1:HALF_W]} + {1'b0, ~own_base_time[LINEAR_W-1:HALF_W]};
+        offset_high_carried <= {1'b0, shifted_time[LINEAR_W-1:HALF_W]}
+                               + {1'b0, ~own_base_time[LINEAR_W-1:HALF_W]} + 1'b1;
+        position_unequal <= shifted_time != own_base_time;
       end
 
       CAL_POSITION: begin
-        cycle_start <= own_base_time;
+        cycle_start <= position_base;
       end
 
       CAL_ALIGN: begin
@@ -369,14 +421,14 @@ module kgw_packer_calendar
       end
 
       CAL_NEXT_CYCLE: begin
-        if (!(armed && next_start >= next_base_time) && shifted_time >= cycle_start) begin
+        if (!(armed && at_or_after(next_start, next_base_held)) && shifted_time >= cycle_start) begin
           cycle_start <= next_start;
         end
       end
 
       CAL_SWAP_WAIT: begin
-        if (armed && shifted_time >= next_base_time) begin
-          cycle_start <= next_base_time;
+        if (armed && at_or_after(shifted_time, next_base_held)) begin
+          cycle_start <= next_base_held;
           own_cycle_time <= next_cycle_time;
         end
       end
@@ -388,7 +440,7 @@ module kgw_packer_calendar
 
   // Queue fired slots for the builder
   assign fifo_in_valid = (state == CAL_CHECK) && counting && !restart
-                         && !(armed && due_time >= next_base_time) && (shifted_time >= due_time);
+                         && !(armed && at_or_after(due_time, next_base_held)) && (shifted_time >= due_time);
   assign fifo_in_data.stream = due_stream;
   assign fifo_in_data.container_time = due_time;
 

@@ -60,6 +60,27 @@ module kgw_time_base
     return NANOS_SUM_W'(w - 1) * NANOS_SUM_W'(NS_PER_SECOND);
   endfunction
 
+  localparam int unsigned HALF_W = LINEAR_W / 2;
+
+
+  // Add a small amount to a 64-bit value as a 32-bit sum and a select of the upper half
+  function automatic logic [LINEAR_W-1:0] add_small(input logic [LINEAR_W-1:0] value,
+                                                    input logic [INCREMENT_W:0] amount);
+    logic [HALF_W:0] low;
+    low = {1'b0, value[HALF_W-1:0]} + (HALF_W + 1)'(amount);
+    return {low[HALF_W] ? value[LINEAR_W-1:HALF_W] + 1'b1 : value[LINEAR_W-1:HALF_W],
+            low[HALF_W-1:0]};
+  endfunction
+
+  // Subtract a small amount from a 64-bit value, with the borrow out on top
+  function automatic logic [LINEAR_W:0] subtract_small(input logic [LINEAR_W-1:0] value,
+                                                       input logic [INCREMENT_W:0] amount);
+    logic [HALF_W:0] low;
+    low = {1'b0, value[HALF_W-1:0]} - (HALF_W + 1)'(amount);
+    return {low[HALF_W] ? {1'b0, value[LINEAR_W-1:HALF_W]} - 1'b1 : {1'b0, value[LINEAR_W-1:HALF_W]},
+            low[HALF_W-1:0]};
+  endfunction
+
   typedef enum logic [2:0] {
     PHASE_IDLE,
     PHASE_SET_SCALE,
@@ -75,7 +96,6 @@ module kgw_time_base
   logic [FRAC_W-1:0] fraction_q;
   logic [LINEAR_W-1:0] linear_q;
   time_t monotonic_q;
-  logic [FRAC_W-1:0] monotonic_fraction_q;
   logic step_valid_q;
   logic [LINEAR_W-1:0] step_offset_q;
 
@@ -127,10 +147,12 @@ module kgw_time_base
   logic [INCREMENT_W-1:0] increment_ns_next;
   logic [INCREMENT_W-1:0] increment_ns_load;
   logic [INCREMENT_W:0] increment_plus_one_q;
+  logic [INCREMENT_W:0] amount_kept[NUM_CARRIES];
+  logic [INCREMENT_W:0] amount_written[NUM_CARRIES];
   logic signed [31:0] wrap_q[NUM_CARRIES];
   logic signed [NANOS_SUM_W-1:0] step_nanos_add_q[NUM_CARRIES][NUM_WRAPS];
-  logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS];
-  logic [SECONDS_HIGH_W-1:0] step_seconds_high_up_q[NUM_WRAPS];
+  logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS+1];
+  logic [SECONDS_HIGH_W-1:0] step_seconds_high_up_q[NUM_WRAPS+1];
   logic [LINEAR_W-1:0] step_linear_add_q[NUM_CARRIES];
   logic [LINEAR_W:0] step_threshold_q[NUM_CARRIES];
   logic [LINEAR_W-1:0] set_base_q[NUM_CARRIES];
@@ -138,22 +160,31 @@ module kgw_time_base
   // Signed step offset parts
   logic signed [NANOS_SUM_W-1:0] step_nanos_signed;
   logic signed [SECONDS_W-1:0] step_seconds_signed;
-  logic [SECONDS_W-1:0] step_seconds_up[NUM_WRAPS];
+  logic [SECONDS_W-1:0] step_seconds_up[NUM_WRAPS+1];
 
   // Next-time datapath
   logic carry;
   logic [FRAC_W-1:0] fraction_sum;
   logic monotonic_carry;
   logic [FRAC_W-1:0] monotonic_fraction_sum;
+  logic [FRAC_W:0] fraction_carry_sum_q;
+  logic [FRAC_W:0] monotonic_carry_sum_q;
   logic [LINEAR_W-1:0] linear_plain[NUM_CARRIES];
   logic [NANOS_W:0] nanos_plain[NUM_CARRIES];
   logic signed [31:0] nanos_wrapped[NUM_CARRIES];
   logic [SECONDS_W-1:0] seconds_plus_one;
   logic signed [NANOS_SUM_W-1:0] nanos_stepped[NUM_CARRIES][NUM_WRAPS];
   logic [SECONDS_W-1:0] seconds_stepped[NUM_WRAPS];
-  logic [SECONDS_LOW_W:0] seconds_stepped_low[NUM_WRAPS];
-  logic [SECONDS_HIGH_W-1:0] seconds_stepped_high[NUM_WRAPS];
-  logic [SECONDS_HIGH_W-1:0] seconds_stepped_high_up[NUM_WRAPS];
+  logic [SECONDS_W-1:0] seconds_sum[NUM_WRAPS+1];
+  logic [SECONDS_W-1:0] set_sum[NUM_WRAPS];
+  logic [SECONDS_LOW_W:0] seconds_low_q[NUM_WRAPS+1];
+  logic [SECONDS_HIGH_W-1:0] seconds_high_q[NUM_WRAPS+1];
+  logic [SECONDS_HIGH_W-1:0] seconds_high_up_q[NUM_WRAPS+1];
+  logic [SECONDS_LOW_W:0] set_low_q[NUM_WRAPS];
+  logic [SECONDS_HIGH_W-1:0] set_high_q[NUM_WRAPS];
+  logic [SECONDS_HIGH_W-1:0] set_high_up_q[NUM_WRAPS];
+  logic seconds_rolled_q;
+  logic set_applied_q;
   logic [LINEAR_W-1:0] linear_stepped[NUM_CARRIES];
   logic step_reached[NUM_CARRIES];
   logic [LINEAR_W-1:0] set_offset[NUM_CARRIES];
@@ -425,8 +456,17 @@ module kgw_time_base
 
   // Upper half of each seconds step plus one, for the carry of the lower half
   always_comb begin
-    for (int w = 0; w < NUM_WRAPS; w++) begin
+    for (int w = 0; w <= NUM_WRAPS; w++) begin
       step_seconds_up[w] = step_seconds_signed + (SECONDS_W'(w - 1) + (SECONDS_W'(1) << SECONDS_LOW_W));
+    end
+  end
+
+  // Form the 64-bit constants for the kept and the written increment apart, so the register
+  // decode only picks between them and the upper halves carry no late bit.
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIES; c++) begin
+      amount_kept[c] = {1'b0, increment_ns_q} + (INCREMENT_W + 1)'(c);
+      amount_written[c] = {1'b0, csr_wdata[INCREMENT_W-1:0]} + (INCREMENT_W + 1)'(c);
     end
   end
 
@@ -434,25 +474,51 @@ module kgw_time_base
     increment_plus_one_q <= {1'b0, increment_ns_next} + 1'b1;
     for (int c = 0; c < NUM_CARRIES; c++) begin
       wrap_q[c] <= 32'(increment_ns_next) + 32'(c) - 32'(NS_PER_SECOND);
-      step_linear_add_q[c] <= step_linear_q + LINEAR_W'(increment_ns_load) + LINEAR_W'(c);
-      step_threshold_q[c] <= {1'b0, step_target_q} - (LINEAR_W + 1)'(increment_ns_load)
-                             - (LINEAR_W + 1)'(c);
-      set_base_q[c] <= set_linear_q - LINEAR_W'(increment_ns_load) - LINEAR_W'(c);
+      if (write_increment) begin
+        step_linear_add_q[c] <= add_small(step_linear_q, amount_written[c]);
+        step_threshold_q[c] <= subtract_small(step_target_q, amount_written[c]);
+        set_base_q[c] <= LINEAR_W'(subtract_small(set_linear_q, amount_written[c]));
+      end else begin
+        step_linear_add_q[c] <= add_small(step_linear_q, amount_kept[c]);
+        step_threshold_q[c] <= subtract_small(step_target_q, amount_kept[c]);
+        set_base_q[c] <= LINEAR_W'(subtract_small(set_linear_q, amount_kept[c]));
+      end
       for (int w = 0; w < NUM_WRAPS; w++) begin
         step_nanos_add_q[c][w] <= NANOS_SUM_W'(increment_ns_load) + NANOS_SUM_W'(c)
                                   + step_nanos_signed - wrap_amount(w);
       end
     end
-    for (int w = 0; w < NUM_WRAPS; w++) begin
+    for (int w = 0; w <= NUM_WRAPS; w++) begin
       step_seconds_add_q[w] <= step_seconds_signed + SECONDS_W'(w - 1);
       step_seconds_high_up_q[w] <= step_seconds_up[w][SECONDS_W-1:SECONDS_LOW_W];
     end
   end
 
-  // Fraction carries
-  assign {carry, fraction_sum} = {1'b0, fraction_q} + {1'b0, increment_fraction_q};
-  assign {monotonic_carry, monotonic_fraction_sum} = {1'b0, monotonic_fraction_q}
-                                                     + {1'b0, increment_fraction_q};
+  // Fraction carries, summed a clock ahead
+  // Each sum is formed with the kept and the staged fraction increment, and the register
+  // decode of an increment write only picks between them.
+  assign {carry, fraction_sum} = fraction_carry_sum_q;
+  assign {monotonic_carry, monotonic_fraction_sum} = monotonic_carry_sum_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fraction_carry_sum_q <= '0;
+      monotonic_carry_sum_q <= '0;
+    end else begin
+      if (apply_set) begin
+        fraction_carry_sum_q <= {1'b0, write_increment ? fraction_staged_q : increment_fraction_q};
+      end else if (write_increment) begin
+        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, fraction_staged_q};
+      end else begin
+        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, increment_fraction_q};
+      end
+      if (write_increment) begin
+        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, fraction_staged_q};
+      end else begin
+        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, increment_fraction_q};
+      end
+    end
+  end
 
   // Both carry cases in parallel, picked late by the carry
   always_comb begin
@@ -470,19 +536,47 @@ module kgw_time_base
         nanos_stepped[c][w] = signed'(NANOS_SUM_W'(nanos_q)) + step_nanos_add_q[c][w];
       end
     end
-    // Split the 48-bit step sums, upper half picked by the lower carry
+    // Take the stepped seconds from sums registered a clock ahead, for the seconds of the
+    // last clock, those after a carry from the nanoseconds, or those of a time set
     for (int w = 0; w < NUM_WRAPS; w++) begin
-      seconds_stepped_low[w] = {1'b0, seconds_q[SECONDS_LOW_W-1:0]}
-                               + {1'b0, step_seconds_add_q[w][SECONDS_LOW_W-1:0]};
-      seconds_stepped_high[w] = seconds_q[SECONDS_W-1:SECONDS_LOW_W]
-                                + step_seconds_add_q[w][SECONDS_W-1:SECONDS_LOW_W];
-      seconds_stepped_high_up[w] = seconds_q[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
-      seconds_stepped[w][SECONDS_LOW_W-1:0] = seconds_stepped_low[w][SECONDS_LOW_W-1:0];
-      seconds_stepped[w][SECONDS_W-1:SECONDS_LOW_W] = seconds_stepped_low[w][SECONDS_LOW_W]
-                                                      ? seconds_stepped_high_up[w]
-                                                      : seconds_stepped_high[w];
+      if (set_applied_q) begin
+        seconds_stepped[w] = set_sum[w];
+      end else if (seconds_rolled_q) begin
+        seconds_stepped[w] = seconds_sum[w+1];
+      end else begin
+        seconds_stepped[w] = seconds_sum[w];
+      end
     end
     seconds_plus_one = seconds_q + 1'b1;
+  end
+
+  // Register the 48-bit step sums as a lower half and both upper halves, picked by the carry
+  always_ff @(posedge clk) begin
+    for (int w = 0; w <= NUM_WRAPS; w++) begin
+      seconds_low_q[w] <= {1'b0, seconds_q[SECONDS_LOW_W-1:0]}
+                          + {1'b0, step_seconds_add_q[w][SECONDS_LOW_W-1:0]};
+      seconds_high_q[w] <= seconds_q[SECONDS_W-1:SECONDS_LOW_W]
+                           + step_seconds_add_q[w][SECONDS_W-1:SECONDS_LOW_W];
+      seconds_high_up_q[w] <= seconds_q[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
+    end
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      set_low_q[w] <= {1'b0, set_seconds_q[SECONDS_LOW_W-1:0]}
+                      + {1'b0, step_seconds_add_q[w][SECONDS_LOW_W-1:0]};
+      set_high_q[w] <= set_seconds_q[SECONDS_W-1:SECONDS_LOW_W]
+                       + step_seconds_add_q[w][SECONDS_W-1:SECONDS_LOW_W];
+      set_high_up_q[w] <= set_seconds_q[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w <= NUM_WRAPS; w++) begin
+      seconds_sum[w] = {seconds_low_q[w][SECONDS_LOW_W] ? seconds_high_up_q[w] : seconds_high_q[w],
+                        seconds_low_q[w][SECONDS_LOW_W-1:0]};
+    end
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      set_sum[w] = {set_low_q[w][SECONDS_LOW_W] ? set_high_up_q[w] : set_high_q[w],
+                    set_low_q[w][SECONDS_LOW_W-1:0]};
+    end
   end
 
   // Pick the wrap whose nanoseconds land in range
@@ -509,12 +603,14 @@ module kgw_time_base
       fraction_q <= '0;
       linear_q <= '0;
       monotonic_q <= '0;
-      monotonic_fraction_q <= '0;
       step_valid_q <= 1'b0;
       step_offset_q <= '0;
+      seconds_rolled_q <= 1'b0;
+      set_applied_q <= 1'b0;
     end else begin
+      seconds_rolled_q <= !apply_set && !apply_step && !nanos_wrapped[carry][31];
+      set_applied_q <= apply_set;
       monotonic_q <= monotonic_q + TIME_W'(increment_ns_q) + TIME_W'(monotonic_carry);
-      monotonic_fraction_q <= monotonic_fraction_sum;
       step_valid_q <= apply_set || apply_step;
       if (apply_set) begin
         seconds_q <= set_seconds_q;
