@@ -609,8 +609,7 @@ port. The statistics chapter gives how a counter is selected and read.
      - Egress scheduler, longer than the traffic class's maximum frame
    * - 20
      - No host
-     - Ethernet ingress, a frame for the host while the host port is
-       absent
+     - Reserved
    * - 21
      - Late
      - Reserved
@@ -655,3 +654,4 @@ Unit chapters
    interface/unpacker
    interface/can_egress
    interface/stats
+   interface/host_port

@@ -87,7 +87,8 @@ discarded beats are not counted. The ``STATUS`` register shows when each
 context has resynchronized.
 
 The linear time (``linear_ns[31:0]``) is sampled at the first beat of every
-frame, and so is ``gate_state``.
+frame, and so are ``gate_state`` and the PTP view (``seconds`` and
+``nanos``) for the host's ingress timestamp.
 
 Parsing and stream identification
 ---------------------------------
@@ -139,7 +140,7 @@ the frame's one drop reason.
      - EtherType 0x88F7 (PTP), or no identification hit while
        ``UNMATCHED_TO_HOST`` is set
      - Host frame: ``DROP_NO_BUFFER`` if a cell was refused, otherwise
-       ``DROP_NO_HOST``
+       sent to the host
    * - 5
      - No identification hit
      - ``DROP_FILTERED``
@@ -163,7 +164,7 @@ the frame's one drop reason.
      - ``DROP_FRER_DISCARD``
    * - 12
      - The stream's ``CONTAINER`` is clear
-     - ``DROP_NO_HOST``
+     - Host frame, sent to the host
    * - 13
      - Otherwise
      - Sent to the unpacker
@@ -173,9 +174,9 @@ dropped by its gate, meter or buffer never marks a sequence number as seen.
 Its verdict waits for the reply. The FRER unit never counts
 ``DROP_FRER_DISCARD``, and this unit counts it once per frame.
 
-The host port is not built yet. Frames that would go to the host (steps 4
-and 12) are stored like any other frame, then freed and counted with
-``DROP_NO_HOST``. This is a current limit of the block.
+A host frame (steps 4 and 12) that finds the port's best-effort pending
+list full when it retires is dropped with ``DROP_CONGESTED`` (see Fabric
+packets).
 
 Stream gate
 ~~~~~~~~~~~
@@ -250,11 +251,19 @@ Fabric packets
 --------------
 
 Accepted frames and frames to be freed leave in the order of their verdicts,
-through one queue of four entries per port. An accepted frame is sent on the
-scheduled lane (0) to ``SINK_UNPACKER`` as one packet of one flit per cell,
-head flit first. Only the head flit carries a descriptor, and every other
-flit's descriptor is zero. The best-effort lane stays idle, because no frame
-goes to the host yet.
+through one queue of four entries per port. An accepted container frame is
+sent on the scheduled lane (0) to ``SINK_UNPACKER`` as one packet of one flit
+per cell, head flit first. Only the head flit carries a descriptor, and every
+other flit's descriptor is zero.
+
+A host frame is moved from the context into the port's best-effort pending
+list, which holds up to 4 frames and 64 cells, and is sent from there on the
+best-effort lane (1) to ``SINK_HOST_EGRESS`` with ``desc_host_egress_t``
+(host port chapter). Its cells stay charged to account 257. A host frame that
+retires while the list lacks room for its cells or for one more frame is
+freed and counted with ``DROP_CONGESTED``. Because the list holds the cell
+handles itself, a stalled host never holds a context's frame slots, and
+container frames keep leaving on the scheduled lane.
 
 .. list-table:: ``desc_unpacker_t`` of the head flit
    :header-rows: 1

@@ -1,0 +1,441 @@
+Host port
+=========
+
+The host port (``kgw_host_port``) joins the host's two 32-bit AXI4-Stream
+interfaces to the block. In the ingress direction the host sends Ethernet
+frames for port A, port B or both, each behind a one-word header that names
+the ports, the traffic class and an optional timestamp tag. The unit stores a
+frame whole in buffer cells and only then hands it to the egress schedulers,
+so a frame that is dropped never reaches a port in part. In the egress
+direction the unit delivers the frames that Ethernet ingress sends to the host,
+each behind a header with its port, receive context and ingress timestamp, and
+it reports the egress timestamps of tagged frames.
+
+Timestamps are taken in the PTP view of the time base (seconds and
+nanoseconds) and are corrected by per-port latency registers.
+
+Ports
+-----
+
+The common unit ports come first in the usual order (``clk``, ``rst_n``,
+``operational``, ``init_done``, ``csr``, ``stat``, ``time_bus``). The unit
+owns no table.
+
+.. list-table:: Unit ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``csr``
+     - ``kgw_csr_if.unit``
+     - Register window 13 (byte base 0xD000)
+   * - ``stat``
+     - ``kgw_stat_if.reporter``
+     - Reporter 9
+   * - ``fabric_out``
+     - ``kgw_fabric_src_if.producer``
+     - Source 3 (``SRC_HOST_INGRESS``), best-effort lane only
+   * - ``fabric_in``
+     - ``kgw_fabric_sink_if.consumer``
+     - Sink 3 (``SINK_HOST_EGRESS``)
+   * - ``ingress_buffer``
+     - ``kgw_buf_if.client``
+     - Buffer client 3, allocate, write and free only
+   * - ``egress_buffer``
+     - ``kgw_buf_if.client``
+     - Buffer client 9, read and free only
+   * - ``timestamp_valid[1:0][1:0]``, ``timestamp_tag[1:0][1:0]``
+     - in
+     - First-word handshake of a tagged frame, indexed by port and by
+       interface (0 express, 1 preemptable), from the egress schedulers
+   * - ``host_in_t*``
+     - in (``tready`` out)
+     - Messages from the host
+   * - ``host_out_t*``
+     - out (``tready`` in)
+     - Messages to the host
+
+Messages
+--------
+
+A message is one AXI4-Stream packet, from its first beat to the beat with
+``tlast``. Beat 0 is the header word. Frame bytes follow from beat 1 in the
+byte order of the block's streams (byte ``k`` of the frame in beat
+``1 + k / 4`` at ``tdata[8j+7:8j]``, ``j = k mod 4``). ``tkeep`` is read only
+on the ``tlast`` beat. Every other beat carries four bytes. Header fields are
+given as bit ranges of ``tdata``.
+
+.. list-table:: Message types
+   :header-rows: 1
+
+   * - Type
+     - Direction
+     - Message
+   * - 1
+     - host to block
+     - Ethernet frame to send
+   * - 2
+     - block to host
+     - Received Ethernet frame
+   * - 3
+     - block to host
+     - Egress timestamp report
+
+Frames from the host
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Header of a frame to send (type 1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``TYPE``
+     - 1
+   * - 5:4
+     - ``PORTS``
+     - Bit 4 port A, bit 5 port B. Both bits send the frame on both ports.
+   * - 10:8
+     - ``TC``
+     - Traffic class of the frame on its ports
+   * - 15
+     - ``TIMESTAMP``
+     - The frame asks for an egress timestamp report
+   * - 23:16
+     - ``TAG``
+     - Tag returned with the report
+   * - 31:24, 14:11, 7:6
+     - reserved
+     - Written as 0, not checked
+
+The frame runs from the destination MAC address to the end of the payload,
+without FCS, and must be 14 to 1,522 bytes long. The MAC adds padding and
+FCS. A frame for both ports is stored twice, once for each port, and each
+copy is charged to account 256.
+
+The ``tlast`` beat marks the valid bytes with ``tkeep`` 0x1, 0x3, 0x7 or 0xF.
+A ``tlast`` beat with ``tkeep`` 0 flags a frame that the host's own MAC or
+driver found bad, and carries no bytes. The frame is then dropped with
+reason "MAC error".
+
+Received frames
+~~~~~~~~~~~~~~~
+
+.. list-table:: Header words of a received frame (type 2)
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 3:0
+     - ``TYPE``, 2
+   * - 0
+     - 4
+     - ``PORT``, 0 for port A, 1 for port B
+   * - 0
+     - 5
+     - ``CONTEXT``, 0 express, 1 preemptable receive stream
+   * - 0
+     - 27:16
+     - ``LENGTH``, frame bytes that follow
+   * - 1
+     - 29:0
+     - Ingress timestamp, nanoseconds
+   * - 2
+     - 31:0
+     - Ingress timestamp, seconds bits 31:0
+   * - 3
+     - 15:0
+     - Ingress timestamp, seconds bits 47:32
+
+The frame follows from beat 4, ``LENGTH`` bytes with ``tkeep`` marking the
+last beat's bytes from lane 0 up. Reserved bits are 0.
+
+Egress timestamp reports
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Egress timestamp report (type 3), four beats
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 3:0
+     - ``TYPE``, 3
+   * - 0
+     - 4
+     - ``PORT``, 0 for port A, 1 for port B
+   * - 0
+     - 5
+     - ``INTERFACE``, 0 express, 1 preemptable (0 in a drop report)
+   * - 0
+     - 15:8
+     - ``TAG`` from the frame's header
+   * - 0
+     - 20:16
+     - ``STATUS``, 0 when the frame was sent, otherwise the drop reason
+   * - 1
+     - 29:0
+     - Egress timestamp, nanoseconds (0 in a drop report)
+   * - 2
+     - 31:0
+     - Egress timestamp, seconds bits 31:0 (0 in a drop report)
+   * - 3
+     - 15:0
+     - Egress timestamp, seconds bits 47:32 (0 in a drop report)
+
+A frame sent to both ports gives one report per port, with the same tag.
+
+Host ingress
+------------
+
+``host_in_tready`` is high while the unit can take a beat, and the unit takes
+one beat per clock for as long as the buffer and the fabric keep up. It goes
+low only for back-pressure: while the cells of earlier frames wait for their
+allocation or write, while four stored frames wait to be sent, or while a
+port's 64-entry cell list is full. The host is never dropped for a full
+queue.
+
+The header is checked on beat 0, the length and the error flag at the
+``tlast`` beat, and the checks below give the frame's one drop reason, in
+this order:
+
+.. list-table:: Host ingress drops
+   :header-rows: 1
+
+   * - Step
+     - Frame
+     - Reason
+   * - 1
+     - ``TYPE`` other than 1, ``PORTS`` 0, or ``tlast`` on beat 0
+     - Malformed (2)
+   * - 2
+     - ``tkeep`` on the ``tlast`` beat other than 0x0, 0x1, 0x3, 0x7 or 0xF
+     - Malformed (2)
+   * - 3
+     - ``tkeep`` 0 on the ``tlast`` beat
+     - MAC error (8)
+   * - 4
+     - Shorter than 14 bytes or longer than 1,522 bytes
+     - Length (9)
+   * - 5
+     - Account 256 refused a cell for a copy
+     - No buffer (4)
+
+Every drop is counted in the port set of each port in ``PORTS``, so a frame
+for both ports counts twice. A malformed header counts once, on port A
+(index 0). Cells already granted to a dropped frame are freed. After a
+refusal the remaining cells of the frame are still requested and, if
+granted, freed, because the request stream runs ahead of the answers. A
+dropped frame with ``TIMESTAMP`` set gives a drop report for each port in
+``PORTS`` with the drop reason in ``STATUS``. A malformed header gives no
+report because its fields cannot be trusted.
+
+A frame that passes every check leaves as one fabric packet per port on the
+best-effort lane, one flit per cell, head flit first. Port A's copy is sent
+first. The head flit carries ``desc_eth_egress_t``:
+
+.. list-table:: Descriptor of a host frame
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``from_host``
+     - 1
+   * - ``timestamp_request``, ``timestamp_tag``
+     - ``TIMESTAMP`` and ``TAG`` of the header
+   * - ``tc``
+     - ``TC`` of the header
+   * - ``length``
+     - Frame length in bytes
+   * - ``stream``, ``container_time``, reserved fields
+     - 0
+
+Frames from the host leave in the order they were received, for each port.
+The egress scheduler then queues them by class, and its best-effort limit of
+192 descriptor slots keeps host traffic from holding back containers.
+
+Host egress
+-----------
+
+Ethernet ingress sends every frame for the host (PTP frames and frames of no
+container stream, see the Ethernet ingress chapter) to ``SINK_HOST_EGRESS``
+on the best-effort lane, charged to account 257, with
+``desc_host_egress_t`` in its head flit:
+
+.. list-table:: ``desc_host_egress_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Value
+   * - ``reserved``
+     - 4
+     - 0
+   * - ``rx_context``
+     - 1
+     - 0 express, 1 preemptable
+   * - ``port``
+     - 1
+     - Receiving port
+   * - ``length``
+     - 12
+     - Frame length in bytes
+   * - ``rx_seconds``
+     - 48
+     - ``time_bus.seconds`` in the clock of the frame's first beat
+   * - ``rx_nanos``
+     - 30
+     - ``time_bus.nanos`` in the same clock
+
+The unit reads each frame's cells, sends the type 2 header and the frame on
+``host_out``, and frees each cell after its last word has been taken. A
+stalled ``host_out`` holds back only the host's own best-effort sink lane.
+The frames then wait in the Ethernet ingress pending lists and in account
+257, and further frames for the host are dropped there with "congested" or
+"no buffer". Scheduled traffic, CAN delivery and the other port do not wait
+for the host.
+
+Messages to the host are whole: once the first beat of a message is
+offered, the unit sends the rest before it starts another message. Between
+messages, a waiting timestamp report goes ahead of a waiting frame. Frames
+are sent in the order they reach the sink.
+
+Timestamps
+----------
+
+Both timestamps come from the ``seconds`` and ``nanos`` fields of
+``time_bus``, which the time base moves together with the linear time. A
+step or a time set therefore applies between two clocks, and every
+timestamp is either wholly before or wholly after it. Timestamps taken in one
+clock are equal on both ports before their latency corrections.
+
+.. list-table:: Timestamp points
+   :header-rows: 1
+
+   * - Timestamp
+     - Taken in the clock of
+     - Correction
+   * - Ingress
+     - The frame's first beat at the receive interface (``tvalid`` and
+       ``tready`` high)
+     - ``INGRESS_LATENCY`` of the port is subtracted
+   * - Egress
+     - The first-word handshake of the tagged frame at the express or
+       preemptable interface
+     - ``EGRESS_LATENCY`` of the port is added
+
+A correction keeps the nanoseconds in [0, 10^9) by a borrow from or a carry
+into the seconds. Preemption of a frame after its first word does not
+change its timestamp, because only the first word's handshake counts.
+
+Egress timestamps from both ports and both interfaces enter one report queue
+of eight entries in the order port A express, port A preemptable, port B
+express, port B preemptable when several come in one clock, and a drop
+report from host ingress enters behind them. A report that finds the queue
+full is lost and counted in ``TIMESTAMP_LOST``. The egress scheduler's own
+timestamp queue (``TIMESTAMP_*`` registers of the egress scheduler) keeps
+working and is independent of these reports.
+
+The following tagged frames get no report at all: a frame that the egress
+scheduler drops as oversize (at entry or at the head of its class, which
+includes a frame whose class limit was lowered while it waited across a
+gate-list swap), a frame lost to a reset of the block, and a report lost in
+a full queue. Host software must time out a tag that gets no report.
+
+Registers
+---------
+
+Offsets are byte offsets inside window 13. Every access is answered one
+clock after it is accepted. An unmapped offset, a write to a read-only
+register, or a latency of 1,000,000 ns or more answers ``resp_error`` and
+changes nothing.
+
+.. list-table:: Host port registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 init done, 1 ``host_in`` resynchronized, 2 ``host_out``
+       message in progress, 11:8 timestamp reports queued
+   * - 0x004
+     - ``INGRESS_LATENCY_A``
+     - RW
+     - 0
+     - Bits 19:0, ns subtracted from port A's ingress timestamps
+   * - 0x008
+     - ``INGRESS_LATENCY_B``
+     - RW
+     - 0
+     - Same for port B
+   * - 0x00C
+     - ``EGRESS_LATENCY_A``
+     - RW
+     - 0
+     - Bits 19:0, ns added to port A's egress timestamps
+   * - 0x010
+     - ``EGRESS_LATENCY_B``
+     - RW
+     - 0
+     - Same for port B
+   * - 0x014
+     - ``TIMESTAMP_LOST``
+     - RO
+     - 0
+     - Reports lost in a full queue, wraps at 2^32
+
+A latency register written while frames flow applies to every timestamp
+corrected from the clock after the write is accepted.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Timestamps of several ports or interfaces in one clock
+     - All enter the report queue, in the order of the Timestamps section,
+       as far as it has room
+   * - A timestamp report and a received frame wait for ``host_out``
+     - The report goes first, at the next message boundary
+   * - A drop report and egress timestamps in one clock
+     - The egress timestamps enter the queue first
+   * - A frame for both ports
+     - Port A's packet is sent before port B's, and each copy is
+       scheduled by its own port
+   * - Host frames and containers in one class queue
+     - Egress scheduler rules apply. Containers travel on the scheduled lane
+       and are never held by host frames in the fabric.
+
+Reset and init
+--------------
+
+``rst_n`` empties every queue, drops the frame in progress in each
+direction, and sets the latency registers and ``TIMESTAMP_LOST`` to 0. Cells
+held at the reset are not freed, since the buffer manager is reset with the
+unit. The unit has no sweep of its own and raises ``init_done`` one clock
+after reset.
+
+Until ``operational`` is high, ``host_in_tready`` is low, ``host_out_tvalid``
+is low, and the fabric, buffer and statistics ports are idle. From the first
+clock in which ``operational`` is high, ``host_in_tready`` is high and the
+unit discards every beat up to and including the first ``tlast``, because the
+host may resume in the middle of a message. The discarded beats are not
+counted. ``STATUS`` bit 1 rises after that ``tlast``. On ``host_out`` the
+first message after reset starts with its header beat, so the host must
+discard a message that a reset cut short (``tvalid`` falls without
+``tlast``). A register access in the first clock after ``operational`` rises
+is accepted.
