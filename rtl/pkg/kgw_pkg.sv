@@ -205,13 +205,12 @@ package kgw_pkg;
 
   // Host egress sink: one frame for the host
   typedef struct packed {
-    logic [16:0]            reserved;
-    logic [1:0]             kind;
+    logic [3:0]             reserved;
+    logic                   rx_context;
     logic                   port;
     logic [FRAME_LEN_W-1:0] length;
-    stream_t                stream;
-    logic [NANOS_W+1:0]     rx_nanos;
-    logic [23:0]            rx_seconds_low;
+    logic [SECONDS_W-1:0]   rx_seconds;
+    logic [NANOS_W-1:0]     rx_nanos;
   } desc_host_egress_t;
 
   // Flit: endpoint is the sink on a source port and the source on a sink port

@@ -1,0 +1,1 @@
+rtl/host_port/kgw_host_port_chk.sv
