@@ -521,6 +521,11 @@ staging and queue limits and the commit pause rules.
      - Random filters, gates, meters, refusals, PTP and MAC errors with
        back-pressure on every port (two seeds)
 
+Host frames are checked on the best-effort lane with their bytes, port,
+context and length. The testbench never stalls that lane and drives the PTP
+view as zero, so ``DROP_CONGESTED`` and the ingress timestamp are not
+covered here.
+
 Apart from ``meter_refill``, the meter tests use zero rates, so colors
 follow from the bucket sizes alone. ``meter_refill`` checks the refill only
 with margins of tens of bytes, not to the token. No test covers the walker

@@ -105,6 +105,8 @@ module kgw_eth_ingress
   logic job_ready;
   job_t job;
   logic [$clog2(JOB_DEPTH+1)-1:0] job_level;
+  logic [$clog2(HOST_LIST_CELLS+1)-1:0] host_cells_free;
+  logic host_frame_free;
   logic event_valid;
   logic event_ready;
   stat_event_t event_data;
@@ -154,6 +156,8 @@ module kgw_eth_ingress
       .rst_n(rst_n),
       .operational(operational),
       .linear_time(time_bus.linear_ns[TIME_W-1:0]),
+      .ptp_seconds(time_bus.seconds),
+      .ptp_nanos(time_bus.nanos),
       .gate_state(gate_state),
       .rx_tdata(rx_tdata[index]),
       .rx_tkeep(rx_tkeep[index]),
@@ -308,6 +312,8 @@ module kgw_eth_ingress
     .frer_preempt(frer_preempt),
     .job_valid(job_valid),
     .job_ready(job_ready),
+    .host_cells_free(host_cells_free),
+    .host_frame_free(host_frame_free),
     .job(job),
     .event_valid(event_valid),
     .event_ready(event_ready),
@@ -323,6 +329,8 @@ module kgw_eth_ingress
     .job_ready(job_ready),
     .job(job),
     .job_level(job_level),
+    .host_cells_free(host_cells_free),
+    .host_frame_free(host_frame_free),
     .handle_read(handle_read),
     .handle_address(handle_address),
     .handle_data(handle_data),

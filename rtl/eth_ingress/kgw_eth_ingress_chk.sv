@@ -9,6 +9,8 @@ module kgw_eth_ingress_chk
   input logic [NUM_VCS-1:0]  fabric_valid,
   input logic                fabric_ready,
   input flit_t               fabric_flit,
+  input logic                fabric_host_ready,
+  input flit_t               fabric_host_flit,
   input logic                alloc_valid,
   input logic                alloc_ready,
   input account_t            alloc_account,
@@ -64,7 +66,8 @@ module kgw_eth_ingress_chk
   // Nothing moves before init ends, and the best-effort lane stays idle
   a_idle_before_init: assert property (@(posedge clk) disable iff (!rst_n)
     !operational |-> !express_tready && !preempt_tready && !alloc_valid && fabric_valid == '0);
-  a_no_best_effort: assert property (@(posedge clk) disable iff (!rst_n) !fabric_valid[VC_BEST_EFFORT]);
+  a_host_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    fabric_valid[VC_BEST_EFFORT] && !fabric_host_ready |=> fabric_valid[VC_BEST_EFFORT] && $stable(fabric_host_flit));
 
   // Queues never overflow
   a_job_held: assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid);
@@ -89,6 +92,8 @@ bind kgw_eth_ingress kgw_eth_ingress_chk u_eth_ingress_chk (
   .fabric_valid(fabric.valid),
   .fabric_ready(fabric.ready[kgw_pkg::VC_SCHEDULED]),
   .fabric_flit(fabric.flit[kgw_pkg::VC_SCHEDULED]),
+  .fabric_host_ready(fabric.ready[kgw_pkg::VC_BEST_EFFORT]),
+  .fabric_host_flit(fabric.flit[kgw_pkg::VC_BEST_EFFORT]),
   .alloc_valid(buffer.alloc_valid),
   .alloc_ready(buffer.alloc_ready),
   .alloc_account(buffer.alloc_account),

@@ -12,6 +12,8 @@ module kgw_eth_ingress_drain
   output logic                                   job_ready,
   input  job_t                                   job,
   output logic [$clog2(JOB_DEPTH+1)-1:0]         job_level,
+  output logic [$clog2(HOST_LIST_CELLS+1)-1:0]   host_cells_free,
+  output logic                                   host_frame_free,
 
   // Handle RAMs of the contexts
   output logic [NUM_CONTEXTS-1:0]                handle_read,
@@ -30,6 +32,7 @@ module kgw_eth_ingress_drain
 
   typedef struct packed {
     logic  send;
+    logic  host;
     logic  head;
     logic  tail;
     cell_t handle;
@@ -55,6 +58,30 @@ module kgw_eth_ingress_drain
   logic out_pop;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_level;
 
+  // Best-effort pending list of host frames
+  typedef struct packed {
+    logic  head;
+    logic  tail;
+    cell_t handle;
+  } host_cell_t;
+
+  logic host_cell_valid;
+  host_cell_t host_cell;
+  logic host_cell_pop;
+  logic host_desc_valid;
+  desc_t host_desc;
+  logic [$clog2(HOST_LIST_CELLS+1)-1:0] host_cells_reserved;
+  logic [$clog2(HOST_LIST_FRAMES+1)-1:0] host_frames_reserved;
+  logic host_job_push;
+  host_cell_t host_cell_in;
+  // Room is reserved when a host job is queued, so these queues never refuse a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic host_cell_room;
+  logic host_desc_room;
+  logic [$clog2(HOST_LIST_CELLS+1)-1:0] host_cell_level;
+  logic [$clog2(HOST_LIST_FRAMES+1)-1:0] host_desc_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   kgw_fifo #(
     .WIDTH($bits(job_t)),
     .DEPTH(JOB_DEPTH)
@@ -70,9 +97,9 @@ module kgw_eth_ingress_drain
     .count(job_level)
   );
 
-  // Read one handle per clock while the output queue has room
+  // Read one handle per clock while the output queue has room, host cells have room reserved
   assign issue = head_valid && head_job.cells != '0
-                 && (32'(out_level) + 32'(issued)) < OUT_DEPTH;
+                 && (head_job.host || (32'(out_level) + 32'(issued)) < OUT_DEPTH);
   assign job_pop = head_valid && (head_job.cells == '0 || (issue && read_index + 1'b1 == head_job.cells));
   assign handle_address = {head_job.slot, read_index};
 
@@ -101,6 +128,7 @@ module kgw_eth_ingress_drain
     if (issue) begin
       issued_meta <= '{
         send: head_job.send,
+        host: head_job.host,
         head: read_index == '0,
         tail: read_index + 1'b1 == head_job.cells,
         handle: '0,
@@ -129,7 +157,7 @@ module kgw_eth_ingress_drain
   ) u_out (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(issued),
+    .in_valid(issued && !issued_meta.host),
     .in_ready(out_ready),
     .in_data(pushed),
     .out_valid(out_valid),
@@ -147,8 +175,69 @@ module kgw_eth_ingress_drain
     handle: out_head.handle,
     desc: out_head.desc
   };
-  assign fabric.valid[VC_BEST_EFFORT] = 1'b0;
-  assign fabric.flit[VC_BEST_EFFORT] = '0;
+  assign host_job_push = job_valid && job_ready && job.host;
+  assign host_cell_in = '{head: pushed.head, tail: pushed.tail, handle: pushed.handle};
+
+  kgw_fifo #(
+    .WIDTH($bits(host_cell_t)),
+    .DEPTH(HOST_LIST_CELLS)
+  ) u_host_cells (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(issued && issued_meta.host),
+    .in_ready(host_cell_room),
+    .in_data(host_cell_in),
+    .out_valid(host_cell_valid),
+    .out_ready(host_cell_pop),
+    .out_data(host_cell),
+    .count(host_cell_level)
+  );
+
+  kgw_fifo #(
+    .WIDTH(DESC_W),
+    .DEPTH(HOST_LIST_FRAMES)
+  ) u_host_descs (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(host_job_push),
+    .in_ready(host_desc_room),
+    .in_data(job.desc),
+    .out_valid(host_desc_valid),
+    .out_ready(host_cell_pop && host_cell.tail),
+    .out_data(host_desc),
+    .count(host_desc_level)
+  );
+
+  // Host frames go to the host egress sink on the best-effort lane
+  assign fabric.valid[VC_BEST_EFFORT] = host_cell_valid && host_desc_valid;
+  assign fabric.flit[VC_BEST_EFFORT] = '{
+    endpoint: SINK_HOST_EGRESS,
+    head: host_cell.head,
+    tail: host_cell.tail,
+    handle: host_cell.handle,
+    desc: host_cell.head ? host_desc : '0
+  };
+  assign host_cell_pop = fabric.valid[VC_BEST_EFFORT] && fabric.ready[VC_BEST_EFFORT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_cells_reserved <= '0;
+      host_frames_reserved <= '0;
+    end else begin
+      host_cells_reserved <= host_cells_reserved
+                             + (host_job_push ? $bits(host_cells_reserved)'(job.cells) : '0)
+                             - $bits(host_cells_reserved)'(host_cell_pop);
+      host_frames_reserved <= host_frames_reserved + $bits(host_frames_reserved)'(host_job_push)
+                              - $bits(host_frames_reserved)'(host_cell_pop && host_cell.tail);
+    end
+  end
+
+  assign host_cells_free = $bits(host_cells_free)'(HOST_LIST_CELLS) - host_cells_reserved;
+  assign host_frame_free = 32'(host_frames_reserved) < HOST_LIST_FRAMES;
+  // Host cells never enter the output queue
+  logic unused_out_host;
+  assign unused_out_host = out_head.host;
+
   assign free_valid = out_valid && !out_head.send;
   assign free_handle = out_head.handle;
   assign out_pop = out_valid && (out_head.send ? fabric.ready[VC_SCHEDULED] : free_ready);

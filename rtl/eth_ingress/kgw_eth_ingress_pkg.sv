@@ -138,6 +138,8 @@ package kgw_eth_ingress_pkg;
     logic [CELL_INDEX_W-1:0] cells;
     logic [NUM_TC-1:0]       gate_state;
     time_t                   rx_time;
+    logic [SECONDS_W-1:0]    rx_seconds;
+    logic [NANOS_W-1:0]      rx_nanos;
   } frame_end_t;
 
   // Work for the drain, in retire order
@@ -146,10 +148,15 @@ package kgw_eth_ingress_pkg;
     logic [SLOT_W-1:0]       slot;
     logic [CELL_INDEX_W-1:0] cells;
     logic                    send;
+    logic                    host;
     desc_t                   desc;
   } job_t;
 
   localparam int unsigned JOB_DEPTH = 4;
+
+  // Best-effort pending list toward the host
+  localparam int unsigned HOST_LIST_FRAMES = 4;
+  localparam int unsigned HOST_LIST_CELLS = 64;
   localparam int unsigned EVENT_DEPTH = 8;
 
   // Registers

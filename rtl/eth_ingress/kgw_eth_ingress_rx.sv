@@ -8,6 +8,8 @@ module kgw_eth_ingress_rx
   input  logic                     rst_n,
   input  logic                     operational,
   input  time_t                    linear_time,
+  input  logic [SECONDS_W-1:0]     ptp_seconds,
+  input  logic [NANOS_W-1:0]       ptp_nanos,
   input  logic [NUM_TC-1:0]        gate_state,
 
   // MAC client stream
@@ -368,6 +370,8 @@ module kgw_eth_ingress_rx
           info[!receive_tag].record.slot <= slot_next;
           info[!receive_tag].record.gate_state <= gate_state;
           info[!receive_tag].record.rx_time <= linear_time;
+          info[!receive_tag].record.rx_seconds <= ptp_seconds;
+          info[!receive_tag].record.rx_nanos <= ptp_nanos;
         end else if (overruns != '1) begin
           overruns <= overruns + 1'b1;
         end

@@ -38,6 +38,8 @@ module kgw_eth_ingress_verdict
   // Drain jobs and statistics events
   output logic                                job_valid,
   input  logic                                job_ready,
+  input  logic [$clog2(HOST_LIST_CELLS+1)-1:0] host_cells_free,
+  input  logic                                host_frame_free,
   output job_t                                job,
   output logic                                event_valid,
   input  logic                                event_ready,
@@ -59,6 +61,7 @@ module kgw_eth_ingress_verdict
     drop_reason_e reason;
     logic         stream_known;
     logic         yellow;
+    logic         host;
   } verdict_t;
 
   step_e [NUM_CONTEXTS-1:0] step;
@@ -82,6 +85,10 @@ module kgw_eth_ingress_verdict
   logic retire_release;
   logic event_wanted;
   verdict_t retired;
+  logic retired_host;
+  logic host_room;
+  logic retire_congested;
+  drop_reason_e retired_reason;
 
   // Recovery ports by context
   assign frer_express.req_valid = frer_valid[CONTEXT_EXPRESS];
@@ -120,7 +127,7 @@ module kgw_eth_ingress_verdict
     end
 
     always_comb begin
-      admitted[index] = '{frame: incoming, reason: DROP_NONE, stream_known: 1'b0, yellow: 1'b0};
+      admitted[index] = '{frame: incoming, reason: DROP_NONE, stream_known: 1'b0, yellow: 1'b0, host: 1'b0};
       sticky_set[index] = 1'b0;
       if (incoming.overrun) begin
         admitted[index].reason = DROP_NO_BUFFER;
@@ -129,7 +136,8 @@ module kgw_eth_ingress_verdict
       end else if (incoming.too_long || incoming.length < FRAME_LEN_W'(incoming.header.header_bytes)) begin
         admitted[index].reason = DROP_LENGTH;
       end else if (to_host) begin
-        admitted[index].reason = incoming.no_buffer ? DROP_NO_BUFFER : DROP_NO_HOST;
+        admitted[index].reason = incoming.no_buffer ? DROP_NO_BUFFER : DROP_NONE;
+        admitted[index].host = 1'b1;
       end else if (!incoming.lookup.hit) begin
         admitted[index].reason = DROP_FILTERED;
       end else begin
@@ -255,10 +263,15 @@ module kgw_eth_ingress_verdict
   // Retire one frame at a time: the job first, then its events
   assign retire_pick = (step[0] == STEP_DONE && step[1] == STEP_DONE) ? !retire_last : step[1] == STEP_DONE;
 
+  // A passing frame that is no container goes to the host if its pending list has room
+  assign retired_host = retired.reason == DROP_NONE && (retired.host || !retired.frame.lookup.filter.container);
+  assign host_room = host_frame_free && $bits(host_cells_free)'(retired.frame.cells) <= host_cells_free;
+
   always_comb begin
     logic final_pass;
     desc_unpacker_t desc;
-    final_pass = retired.reason == DROP_NONE && retired.frame.lookup.filter.container;
+    desc_host_egress_t host_desc;
+    final_pass = retired.reason == DROP_NONE && !retired_host;
     desc = '{
       reserved: '0,
       port: 1'(PORT),
@@ -267,12 +280,21 @@ module kgw_eth_ingress_verdict
       sequence_number: retired.frame.header.sequence_number,
       rx_time: retired.frame.rx_time
     };
+    host_desc = '{
+      reserved: '0,
+      rx_context: retire_context,
+      port: 1'(PORT),
+      length: retired.frame.length,
+      rx_seconds: retired.frame.rx_seconds,
+      rx_nanos: retired.frame.rx_nanos
+    };
     job = '{
       context_index: retire_context,
       slot: retired.frame.slot,
       cells: retired.frame.cells,
-      send: final_pass,
-      desc: desc_t'(desc)
+      send: final_pass || (retired_host && host_room),
+      host: retired_host && host_room,
+      desc: (retired_host && host_room) ? desc_t'(host_desc) : desc_t'(desc)
     };
     job_valid = retiring && !retire_job_done && retired.frame.has_slot;
 
@@ -283,13 +305,13 @@ module kgw_eth_ingress_verdict
         event_wanted = 1'b1;
       end
       2'd1: begin
-        event_wanted = final_reason(retired.reason, retired.frame.lookup.filter.container) != DROP_NONE;
-        event_data.counter = STAT_COUNTER_W'(final_reason(retired.reason, retired.frame.lookup.filter.container));
+        event_wanted = retired_reason != DROP_NONE;
+        event_data.counter = STAT_COUNTER_W'(retired_reason);
       end
       2'd2: begin
-        event_wanted = final_reason(retired.reason, retired.frame.lookup.filter.container) != DROP_NONE && retired.stream_known;
+        event_wanted = retired_reason != DROP_NONE && retired.stream_known;
         event_data = '{set: STAT_SET_STREAM, index: retired.frame.lookup.stream,
-                       counter: STAT_COUNTER_W'(final_reason(retired.reason, retired.frame.lookup.filter.container))};
+                       counter: STAT_COUNTER_W'(retired_reason)};
       end
       default: begin
         event_wanted = retired.yellow && retired.stream_known;
@@ -301,13 +323,18 @@ module kgw_eth_ingress_verdict
 
   assign retire_release = retiring && !retire_job_done && (!job_valid || job_ready);
 
-  // A passing frame of a stream that is no container goes to the absent host
-  function automatic drop_reason_e final_reason(input drop_reason_e reason, input logic container);
-    if (reason == DROP_NONE && !container) begin
-      return DROP_NO_HOST;
+  // A host frame that found its pending list full counts as congested
+  assign retired_reason = (retired_host && retire_congested) ? DROP_CONGESTED : retired.reason;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_congested <= 1'b0;
+    end else if (!retiring) begin
+      retire_congested <= 1'b0;
+    end else if (retire_release) begin
+      retire_congested <= retired_host && !(job_valid && host_room);
     end
-    return reason;
-  endfunction
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -326,7 +353,7 @@ module kgw_eth_ingress_verdict
       end
     end else if (retire_release) begin
       retire_job_done <= 1'b1;
-    end else if (!event_wanted || event_ready) begin
+    end else if (retire_job_done && (!event_wanted || event_ready)) begin
       retire_event <= retire_event + 1'b1;
       if (retire_event == 2'd3) begin
         retiring <= 1'b0;

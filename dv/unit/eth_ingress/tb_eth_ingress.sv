@@ -20,6 +20,8 @@ module tb;
     int    sequence_number;
     int    length;
     int    rx_port;
+    bit    host;
+    int    rx_context;
     bytes_t data;
   } packet_t;
 
@@ -218,10 +220,62 @@ module tb;
     fabric.ready[1] <= 1'b1;
   end
 
+  // Host frames on the best-effort lane
+  int host_cells[$];
+  desc_host_egress_t host_desc;
+  bit in_host_packet;
+
   always @(posedge clk) begin
-    if (rst_n && fabric.valid[1]) begin
-      fail("best-effort lane used");
+    if (!rst_n) begin
+      in_host_packet = 0;
+      host_cells.delete();
+    end else if (fabric.valid[1] && fabric.ready[1]) begin
+      flit_t flit;
+      flit = fabric.flit[1];
+      if (flit.endpoint != SINK_HOST_EGRESS) begin
+        fail($sformatf("best-effort flit to sink %0d", flit.endpoint));
+      end
+      if (flit.head == in_host_packet) begin
+        fail("host head flag out of place");
+      end
+      if (!cell_owned[flit.handle] || cell_at_sink[flit.handle]) begin
+        fail($sformatf("host flit carries cell %0d not owned by the unit", flit.handle));
+      end
+      cell_at_sink[flit.handle] = 1;
+      if (flit.head) begin
+        host_desc = desc_host_egress_t'(flit.desc);
+        host_cells.delete();
+      end
+      host_cells.push_back(flit.handle);
+      in_host_packet = !flit.tail;
+      if (flit.tail) begin
+        packet_t packet;
+        packet.data.delete();
+        packet.stream = 0;
+        packet.sequence_number = 0;
+        packet.length = host_desc.length;
+        packet.rx_port = host_desc.port;
+        packet.host = 1;
+        packet.rx_context = host_desc.rx_context;
+        for (int index = 0; index < packet.length; index++) begin
+          logic [CELL_BITS-1:0] cell_word;
+          cell_word = cell_store[host_cells[index / CELL_BYTES]];
+          packet.data.push_back(cell_word[8*(index%CELL_BYTES)+:8]);
+        end
+        if (host_cells.size() != (packet.length + CELL_BYTES - 1) / CELL_BYTES) begin
+          fail($sformatf("host packet of %0d bytes in %0d cells", packet.length, host_cells.size()));
+        end
+        received.push_back(packet);
+        foreach (host_cells[index]) begin
+          cell_owned[host_cells[index]] = 0;
+          cell_at_sink[host_cells[index]] = 0;
+          free_cells.push_back(host_cells[index]);
+        end
+      end
     end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       in_packet = 0;
       packet_cells.delete();
@@ -251,6 +305,8 @@ module tb;
         packet.sequence_number = packet_desc.sequence_number;
         packet.length = packet_desc.length;
         packet.rx_port = packet_desc.port;
+        packet.host = 0;
+        packet.rx_context = 0;
         for (int index = 0; index < packet.length; index++) begin
           logic [CELL_BITS-1:0] cell_word;
           cell_word = cell_store[packet_cells[index / CELL_BYTES]];

@@ -197,6 +197,7 @@
     bit hit;
     bit known;
     bit yellow;
+    bit host;
     drop_reason_e reason;
     bytes_t data;
     filter_entry_t entry;
@@ -215,6 +216,7 @@
     entry = filter_model[stream];
     known = 0;
     yellow = 0;
+    host = 0;
     reason = DROP_NONE;
     frames_sent++;
     count(STAT_SET_PORT, PORT, STAT_FRAMES_IN);
@@ -223,7 +225,8 @@
     end else if (frame.data.size() < header_bytes || frame.data.size() > 1536) begin
       reason = DROP_LENGTH;
     end else if (ethertype == 16'h88F7 || (!hit && unmatched_to_host_model)) begin
-      reason = buffer_refused ? DROP_NO_BUFFER : DROP_NO_HOST;
+      reason = buffer_refused ? DROP_NO_BUFFER : DROP_NONE;
+      host = 1;
     end else if (!hit) begin
       reason = DROP_FILTERED;
     end else begin
@@ -259,7 +262,7 @@
           seen_model[key] = 1;
         end
         if (reason == DROP_NONE && !entry.container) begin
-          reason = DROP_NO_HOST;
+          host = 1;
         end
       end
     end
@@ -272,6 +275,12 @@
       packet.sequence_number = sequence_number;
       packet.length = frame.data.size();
       packet.rx_port = PORT;
+      packet.host = host;
+      packet.rx_context = frame.context_index;
+      if (host) begin
+        packet.stream = 0;
+        packet.sequence_number = 0;
+      end
       packet.data = frame.data;
       expected_packets.push_back(packet);
     end
@@ -297,7 +306,8 @@
 
   // Checks
   function automatic string packet_key(input packet_t packet);
-    return $sformatf("%0d/%0d/%0d", packet.stream, packet.sequence_number, packet.length);
+    return $sformatf("%0d/%0d/%0d/%0d/%0d", packet.host, packet.rx_context * packet.host, packet.stream,
+                     packet.sequence_number, packet.length);
   endfunction
 
   task automatic check_all();
