@@ -439,3 +439,73 @@ first message after reset starts with its header beat, so the host must
 discard a message that a reset cut short (``tvalid`` falls without
 ``tlast``). A register access in the first clock after ``operational`` rises
 is accepted.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/host_port``) drives ``host_in`` and takes
+``host_out`` with random gaps and back-pressure, plays the buffer manager
+(allocation six clocks and reads three clocks after the handshake, refusal
+on request), both port sinks of the fabric, Ethernet ingress as the producer
+of frames for the host, the egress schedulers' timestamp handshakes, the
+statistics port and a PTP view that starts 6 us before a second boundary. A
+model written from this chapter predicts every frame at each port with its
+class and tag, every message to the host with its header and corrected
+timestamp, every report, every drop count and ``TIMESTAMP_LOST``. At the end
+of each test every cell must be back in the buffer model. The bound checker
+``kgw_host_port_chk`` asserts handshake stability on every port, idle ports
+before ``operational``, best-effort lanes only, no overflow of the answer and
+read queues, and that a frame's last word comes from its tail cell.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``formats``
+     - Registers and refusals, frames to port A, port B and both with every
+       length class from 14 to 1,522 bytes, frames for the host with
+       timestamps that borrow from and carry into the seconds, and
+       timestamps of one and of all four interfaces in one clock
+   * - ``drops``
+     - Malformed headers, a header with ``tlast``, bad ``tkeep``, the error
+       flag, frames of 13, 1,523 and 2,100 bytes, refused cells, with drop
+       reports for tagged frames and recovery afterwards
+   * - ``reset_resync``
+     - Reset while both directions are in mid-message, a register read and a
+       ``host_in`` beat in the first clock after ``operational`` rises, the
+       cut message discarded up to its ``tlast``, then traffic
+   * - ``out_stall``
+     - ``host_out`` held low while 30 frames from the host reach the ports
+       and 12 timestamps arrive. Every port frame arrives during the stall,
+       exactly 4 reports are lost and counted, and all else follows after
+       the release.
+   * - ``line_rate``
+     - 300 frames of 60 to 300 bytes to one port and 100 to both ports with
+       no gaps and no back-pressure
+   * - ``random``
+     - Random frames, drops, frames for the host and timestamps with
+       back-pressure on every port (two seeds). Reports lost in a full
+       queue are allowed there and must match ``TIMESTAMP_LOST``.
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+     - Measured
+     - Test
+   * - ``host_in`` beats taken per clock with ``tvalid`` high, frames to
+       one port
+     - one per clock
+     - 14,063 of 14,063
+     - ``line_rate``
+   * - Same, frames to both ports
+     - one per clock
+     - 4,528 of 4,528
+     - ``line_rate``
+
+All seven entries of ``tests.txt`` pass with assertions on. The unit has not
+been synthesized or timed on its own. No test steps the time base while
+timestamps are taken, because the unit only samples ``time_bus``, and the
+time base chapter covers the step itself.
