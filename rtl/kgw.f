@@ -22,4 +22,5 @@ rtl/if/kgw_time_if.sv
 -f rtl/eth_ingress/eth_ingress.f
 -f rtl/unpacker/unpacker.f
 -f rtl/can_egress/can_egress.f
+-f rtl/host_port/host_port.f
 rtl/top/kgw_top.sv

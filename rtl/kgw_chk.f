@@ -11,3 +11,4 @@
 -f rtl/eth_ingress/eth_ingress_chk.f
 -f rtl/unpacker/unpacker_chk.f
 -f rtl/can_egress/can_egress_chk.f
+-f rtl/host_port/host_port_chk.f

@@ -51,6 +51,11 @@ The common unit ports come first in the usual order (``clk``, ``rst_n``,
      - out
      - Operating gate state of each class, bit ``t`` high when class
        ``t`` is open
+   * - ``timestamp_valid[1:0]``, ``timestamp_tag[1:0]``
+     - out
+     - Bit 0 express, bit 1 preemptable: high in the clock of the
+       first-word handshake of a frame with ``timestamp_request``, with its
+       ``timestamp_tag``, for the host port's reports
 
 .. list-table:: Cycle interface outputs
    :header-rows: 1
@@ -417,7 +422,8 @@ with its ``timestamp_tag``. The queue holds 8 entries in handshake order,
 express first when both interfaces hand over a first word in one clock. A
 timestamp that finds the queue full is lost and counted in
 ``TIMESTAMP_LOST``. Reading the queue and adding to it in the same clock
-are both applied.
+are both applied. The same handshakes are signaled on ``timestamp_valid``
+in the clock they happen, whether or not the queue has room.
 
 Time steps
 ----------

@@ -244,8 +244,10 @@ of at least the period keeps it high. ``PULSE_PERIOD`` and ``PULSE_WIDTH``
 written while the pulse runs are used from the next edge. A new
 ``PULSE_START`` is loaded when you disable and enable the pulse.
 
-The unit has no PTP capture service in this version. Ingress and egress
-timestamps of PTP frames are taken by the Ethernet units.
+The unit has no capture registers of its own. Ingress and egress timestamps
+of frames are taken from ``seconds`` and ``nanos`` of ``time_bus`` by the
+Ethernet units and reported to the host by the host port (host port
+chapter).
 
 Registers
 ---------

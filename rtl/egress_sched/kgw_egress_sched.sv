@@ -28,7 +28,9 @@ module kgw_egress_sched
   output logic        tx_preempt_tvalid,
   input  logic        tx_preempt_tready,
   output logic        hold_request,
-  output logic [NUM_TC-1:0] gate_state
+  output logic [NUM_TC-1:0] gate_state,
+  output logic [1:0]  timestamp_valid,
+  output logic [1:0][7:0] timestamp_tag
 );
 
   // Link RAM and free requesters
@@ -168,6 +170,10 @@ module kgw_egress_sched
   logic stat_load;
 
   assign now = time_bus.linear_ns[TIME_W-1:0];
+
+  // First-word handshakes of tagged frames, for the host's timestamp reports
+  assign timestamp_valid = {preempt_timestamp, express_timestamp};
+  assign timestamp_tag = {preempt_tag, express_tag};
 
   // Nothing to clear, because descriptor slots are handed out fresh before any is recycled
   always_ff @(posedge clk) begin

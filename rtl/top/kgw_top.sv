@@ -109,13 +109,13 @@ module kgw_top
   localparam int unsigned NUM_BUF_CLIENTS = 10;
   localparam int unsigned NUM_IRQ = 16;
 
-  // Windows, table units, reporters and buffer clients with no unit behind them yet
-  localparam logic [NUM_WINDOWS-1:0] WINDOW_ABSENT = 14'b10_0000_0000_0001;
+  // Windows, table units, reporters and buffer clients with no unit behind them
+  localparam logic [NUM_WINDOWS-1:0] WINDOW_ABSENT = 14'b00_0000_0000_0001;
   localparam logic [NUM_TABLE_UNITS-1:0] TABLE_ABSENT = 9'b0_0000_0000;
-  localparam logic [NUM_REPORTERS-1:0] REPORTER_ABSENT = 10'b10_0000_0000;
-  localparam logic [NUM_BUF_CLIENTS-1:0] CLIENT_ABSENT = 10'b10_0000_1000;
-  localparam logic [NUM_SOURCES-1:0] SOURCE_ABSENT = 6'b00_1000;
-  localparam logic [NUM_SINKS-1:0] SINK_ABSENT = 6'b00_1000;
+  localparam logic [NUM_REPORTERS-1:0] REPORTER_ABSENT = 10'b00_0000_0000;
+  localparam logic [NUM_BUF_CLIENTS-1:0] CLIENT_ABSENT = 10'b00_0000_0000;
+  localparam logic [NUM_SOURCES-1:0] SOURCE_ABSENT = 6'b00_0000;
+  localparam logic [NUM_SINKS-1:0] SINK_ABSENT = 6'b00_0000;
 
   // Unit boundaries
   kgw_csr_if csr_windows [NUM_WINDOWS] ();
@@ -140,6 +140,7 @@ module kgw_top
   logic init_can_egress;
   logic [NUM_PORTS-1:0] init_eth_ingress;
   logic init_unpacker;
+  logic init_host_port;
   logic operational;
 
   always_ff @(posedge clk) begin
@@ -148,7 +149,7 @@ module kgw_top
     end else begin
       operational <= init_time_base && init_can_ingress && init_buf_mgr && init_packer
           && init_frer && (&init_egress) && init_stats && init_can_egress
-          && (&init_eth_ingress) && init_unpacker;
+          && (&init_eth_ingress) && init_unpacker && init_host_port;
     end
   end
 
@@ -273,6 +274,8 @@ module kgw_top
 
   // Egress schedulers
   logic [NUM_PORTS-1:0][NUM_TC-1:0] gate_state;
+  logic [NUM_PORTS-1:0][1:0] timestamp_valid;
+  logic [NUM_PORTS-1:0][1:0][7:0] timestamp_tag;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress
     kgw_egress_sched #(
@@ -300,7 +303,9 @@ module kgw_top
       .tx_preempt_tvalid(eth_tx_preempt_tvalid[port]),
       .tx_preempt_tready(eth_tx_preempt_tready[port]),
       .hold_request(eth_hold_request[port]),
-      .gate_state(gate_state[port])
+      .gate_state(gate_state[port]),
+      .timestamp_valid(timestamp_valid[port]),
+      .timestamp_tag(timestamp_tag[port])
     );
   end
 
@@ -393,6 +398,33 @@ module kgw_top
     .reporters(reporters)
   );
 
+  // Host port
+  kgw_host_port u_host_port (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .init_done(init_host_port),
+    .csr(csr_windows[13]),
+    .stat(reporters[9]),
+    .time_bus(time_bus),
+    .fabric_out(sources[SRC_HOST_INGRESS]),
+    .fabric_in(sinks[SINK_HOST_EGRESS]),
+    .ingress_buffer(buf_clients[3]),
+    .egress_buffer(buf_clients[9]),
+    .timestamp_valid(timestamp_valid),
+    .timestamp_tag(timestamp_tag),
+    .host_in_tdata(host_in_tdata),
+    .host_in_tkeep(host_in_tkeep),
+    .host_in_tlast(host_in_tlast),
+    .host_in_tvalid(host_in_tvalid),
+    .host_in_tready(host_in_tready),
+    .host_out_tdata(host_out_tdata),
+    .host_out_tkeep(host_out_tkeep),
+    .host_out_tlast(host_out_tlast),
+    .host_out_tvalid(host_out_tvalid),
+    .host_out_tready(host_out_tready)
+  );
+
   // Answer absent windows with an error
   for (genvar window = 0; window < NUM_WINDOWS; window++) begin : g_window_absent
     if (WINDOW_ABSENT[window]) begin : g_absent
@@ -473,12 +505,5 @@ module kgw_top
       assign sinks[index].ready = '0;
     end
   end
-
-  // Ports of units not yet present
-  assign host_in_tready = 1'b0;
-  assign host_out_tdata = '0;
-  assign host_out_tkeep = '0;
-  assign host_out_tlast = 1'b0;
-  assign host_out_tvalid = 1'b0;
 
 endmodule

@@ -68,6 +68,11 @@ module tb;
   logic tx_preempt_tready;
   logic hold_request;
   logic [NUM_TC-1:0] gate_state;
+  // Read by the host port at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] timestamp_valid;
+  logic [1:0][7:0] timestamp_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kgw_egress_sched #(
     .PORT(PORT)
@@ -94,7 +99,9 @@ module tb;
     .tx_preempt_tvalid(tx_preempt_tvalid),
     .tx_preempt_tready(tx_preempt_tready),
     .hold_request(hold_request),
-    .gate_state(gate_state)
+    .gate_state(gate_state),
+    .timestamp_valid(timestamp_valid),
+    .timestamp_tag(timestamp_tag)
   );
 
   initial clk = 1'b0;
