@@ -98,9 +98,12 @@ field (bytes 28 and 29, big-endian).
    (byte 27). Otherwise the reason is ``DROP_BAD_COUNT``. A container with
    *R* = 0 must have a count of 0.
 
-Note that, because the walk stops at the first faulty record, a DLC fault in
-an earlier record wins over a truncated last record. A truncated last record
-always wins over the count mismatch it causes.
+The reason is therefore that of the first fault met when the container is
+read from the front, as a receiver that parses the records in order would
+report it. A DLC fault in an earlier record wins over a truncated last record,
+and a truncated last record wins over the count mismatch it causes. The walk
+cannot go on past a faulty record, because only a record that passed gives a
+trustworthy offset for the next one.
 
 A frame shorter than 40 bytes is always discarded, with
 ``DROP_BAD_VERSION`` or ``DROP_BAD_LENGTH`` depending on the cell bytes after
