@@ -118,6 +118,7 @@ module tb;
   longint last_alloc_cycle;
   int alloc_count;
   int generation;
+  bit in_reset;
   int total_good;
   int total_bad;
   int total_copies;
@@ -321,9 +322,10 @@ module tb;
       int cells;
       cell_t handles[$];
       int start_generation;
-      if (to_send.size() == 0 || !rst_n || !operational) begin
+      // Check the reset flag as well as rst_n, whose new value is not yet seen in the clock of the request
+      if (to_send.size() == 0 || in_reset || !rst_n || !operational) begin
         fabric_in.valid[VC_SCHEDULED] <= 1'b0;
-        wait (to_send.size() != 0 && rst_n && operational);
+        wait (to_send.size() != 0 && !in_reset && rst_n && operational);
       end
       container = to_send[0];
       start_generation = generation;
@@ -342,6 +344,7 @@ module tb;
         if (chance(gap_in)) begin
           fabric_in.valid[VC_SCHEDULED] <= 1'b0;
           do @(posedge clk); while (chance(gap_in));
+          if (generation != start_generation) break;
         end
         desc = '0;
         flit = '0;
@@ -576,6 +579,7 @@ module tb;
   // Reset and bring up
   task automatic reset_block();
     generation++;
+    in_reset = 1'b1;
     rst_n <= 1'b0;
     operational <= 1'b0;
     fabric_in.valid <= '0;
@@ -601,6 +605,8 @@ module tb;
     total_copies = 0;
     total_refused = 0;
     rst_n <= 1'b1;
+    @(posedge clk);
+    in_reset = 1'b0;
   endtask
 
   // Wait for init, then access a register in the first operational clock
