@@ -487,6 +487,10 @@ than four flits. After the release the remaining flits follow one per
 returned credit, both packets arrive whole and in order, and the sink VC's
 credit count returns to four.
 
+The fabric unit test ``source_credit`` runs this stimulus on both VCs with a
+first packet of one to four flits and a second packet of 12 flits, so that the
+flits the second source may not send stay visible at the source.
+
 Scheduled traffic past a stalled best-effort packet (fabric)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -510,3 +514,7 @@ ingress A stays granted and waiting, and no container is dropped or delayed
 by it. BE frames completed at Ethernet ingress A while its BE list is full
 are dropped as congested. When the host reads again, the waiting BE packets
 arrive whole and in order.
+
+The fabric unit test ``one_packet_per_source`` runs the fabric's part of this
+stimulus with the unpacker and the host's S VC as scheduled sinks. The
+congested drop belongs to the producer and is not part of it.

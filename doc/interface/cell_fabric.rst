@@ -377,6 +377,19 @@ the fabric and holds the concurrent assertions listed below.
      - Reset in mid-traffic while a sink VC is owned, then a flit for that
        VC offered in the first clock after reset. It must pass at the next
        edge and arrive, and a stalled consumer must hold exactly 6 flits.
+   * - ``source_credit``
+     - On each VC, the unpacker's consumer stops while Ethernet ingress A
+       sends a packet of 1 to 4 flits to it and Ethernet ingress B then
+       sends 12. Ingress B may take only the 2 flits of its input lane and
+       the credits left by ingress A, so exactly 12 - 2 - (4 - *k*) of its
+       flits stay at the source for a first packet of *k* flits. Both packets
+       must then arrive whole once the consumer resumes.
+   * - ``one_packet_per_source``
+     - The host's best-effort consumer stops, ingress B fills that FIFO and
+       ingress A starts an 8-flit best-effort packet for the host that gets
+       no credit. Forty scheduled flits from ingress A, to the unpacker and
+       then to the host's scheduled VC, must all be taken inside that
+       packet and arrive within 400 clocks while it keeps waiting.
 
 The testbench checks every popped flit against a model that keeps, per sink
 VC and source, the flits sent in order. Run the tests with ``make test``

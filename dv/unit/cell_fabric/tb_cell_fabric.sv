@@ -640,6 +640,96 @@ module tb;
     end
   endtask
 
+  // Pass a sink VC to a second source while the first one's flits still fill the sink FIFO
+  task automatic test_source_credit();
+    int sink = int'(SINK_UNPACKER);
+    int first_source = int'(SRC_ETH_INGRESS_A);
+    int second_source = int'(SRC_ETH_INGRESS_B);
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int first = 1; first <= SINK_DEPTH; first++) begin
+        int wanted;
+        set_all_rates(100, 100);
+        ready_percent[sink][vc] = 0;
+        repeat (5) @(negedge clk);
+
+        // Fill the FIFO from one source, then offer a long packet from another
+        send_packet(first_source, vc, sink, first);
+        repeat (10) @(negedge clk);
+        send_packet(second_source, vc, sink, 12);
+        repeat (40) @(negedge clk);
+
+        // Check that the second source got only the credits left by the first
+        wanted = 12 - LANE_DEPTH - (SINK_DEPTH - first);
+        $display("[%0d] source_credit vc %0d: first packet %0d flits, second source holds %0d of 12 (expected %0d)",
+                 edge_count, vc, first, lane_queue[second_source][vc].size(), wanted);
+        if (lane_queue[first_source][vc].size() != 0) begin
+          fail($sformatf("source_credit vc %0d: first packet not taken whole", vc));
+        end
+        if (lane_queue[second_source][vc].size() != wanted) begin
+          fail($sformatf("source_credit vc %0d: second source holds %0d flits, expected %0d", vc,
+                         lane_queue[second_source][vc].size(), wanted));
+        end
+        if (!seen_valid[sink][vc]) begin
+          fail($sformatf("source_credit vc %0d: stalled sink shows no flit", vc));
+        end
+
+        ready_percent[sink][vc] = 100;
+        drain($sformatf("source_credit vc %0d first %0d", vc, first));
+      end
+    end
+  endtask
+
+  // Keep scheduled packets moving while the same source's best-effort packet waits for credit
+  task automatic test_one_packet_per_source();
+    int host = int'(SINK_HOST_EGRESS);
+    int source = int'(SRC_ETH_INGRESS_A);
+    int other = int'(SRC_ETH_INGRESS_B);
+    int targets[2] = '{int'(SINK_UNPACKER), int'(SINK_HOST_EGRESS)};
+    foreach (targets[index]) begin
+      longint start;
+      longint interleaved_start;
+      set_all_rates(100, 100);
+      ready_percent[host][BEST] = 0;
+
+      // Fill the host's best-effort FIFO, then start a best-effort packet that has no credit
+      send_packet(other, BEST, host, SINK_DEPTH);
+      repeat (20) @(negedge clk);
+      send_packet(source, BEST, host, 8);
+      repeat (20) @(negedge clk);
+      if (lane_queue[source][BEST].size() != 8 - LANE_DEPTH || !source_in_packet[source][BEST]) begin
+        fail($sformatf("one_packet_per_source: best-effort packet holds %0d flits at the source, expected %0d",
+                       lane_queue[source][BEST].size(), 8 - LANE_DEPTH));
+      end
+
+      // Send scheduled packets from the same source
+      interleaved_start = interleaved_accepts;
+      start = edge_count;
+      for (int count = 0; count < 4; count++) begin
+        send_packet(source, SCHED, targets[index], 10);
+      end
+      while (expected_flits(SCHED) != 0) begin
+        @(negedge clk);
+        if (edge_count - start > 400) begin
+          fail($sformatf("one_packet_per_source: %0d scheduled flits stuck behind the best-effort packet",
+                         expected_flits(SCHED)));
+          break;
+        end
+      end
+      $display("[%0d] one_packet_per_source sink %0d: 40 scheduled flits delivered in %0d clocks, %0d inside the best-effort packet",
+               edge_count, targets[index], edge_count - start, interleaved_accepts - interleaved_start);
+      if (interleaved_accepts - interleaved_start != 40) begin
+        fail($sformatf("one_packet_per_source: %0d of 40 scheduled flits taken inside the best-effort packet",
+                       interleaved_accepts - interleaved_start));
+      end
+      if (!source_in_packet[source][BEST] || !seen_valid[host][BEST]) begin
+        fail("one_packet_per_source: best-effort packet no longer waiting");
+      end
+
+      ready_percent[host][BEST] = 100;
+      drain($sformatf("one_packet_per_source sink %0d", targets[index]));
+    end
+  endtask
+
   // Select and run the test
   initial begin
     int seed;
@@ -692,6 +782,14 @@ module tb;
       "reset": begin
         watchdog_limit = 200000;
         test_reset();
+      end
+      "source_credit": begin
+        watchdog_limit = 20000;
+        test_source_credit();
+      end
+      "one_packet_per_source": begin
+        watchdog_limit = 20000;
+        test_one_packet_per_source();
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));
