@@ -263,6 +263,17 @@ at 2\ :sup:`32`.
      - 0
      - Copies dropped for a refused allocation
 
+Time steps
+----------
+
+The unpacker does not change a launch time when the time base steps. A copy
+whose tail flit reached CAN egress before the clock of the step is shifted
+there with the other frames held (CAN egress chapter, section "Time steps"),
+and a copy that arrives later keeps the launch time computed from the
+container time. When a step comes while a container's copies are still being
+made or sent, some of its frames are therefore released the step's offset
+apart from the others.
+
 Reset and shared resources
 --------------------------
 
