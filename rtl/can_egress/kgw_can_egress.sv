@@ -123,7 +123,9 @@ module kgw_can_egress
 
   assign pick_vc = assembly_complete_q[VC_BEST_EFFORT] && (!assembly_complete_q[VC_SCHEDULED] || alternate_q);
   assign picked = assembly_desc_q[pick_vc];
-  assign arrival_load = (!arrival_valid_q || arrival_take) && (|assembly_complete_q);
+
+  // Hold the assembly in the clock of a time step, where only its register adds the step
+  assign arrival_load = (!arrival_valid_q || arrival_take) && (|assembly_complete_q) && !time_bus.step_valid;
   assign assembly_take = arrival_load ? (NUM_VCS'(1) << pick_vc) : '0;
 
   always_ff @(posedge clk) begin

@@ -198,6 +198,57 @@
     final_checks(1);
   endtask
 
+  // Step the time in every clock around a frame's tail, so the step meets each intake stage
+  task automatic test_step_at_tail();
+    int count;
+    int timely;
+    int shifted;
+    count = 0;
+    timely = 0;
+    shifted = 0;
+    check_latency = 1;
+    for (int lead = -4; lead < 10; lead++) begin
+      int serial;
+      longint step_cycle;
+      bit tail_first;
+
+      // Request the step between edges so the edge that raises step_valid is known
+      if (lead < 0) begin
+        @(negedge clk);
+        step_amount = 32'd20000;
+        step_pending = 1'b1;
+        @(posedge clk);
+        step_cycle = cycle;
+        repeat (-lead - 1) @(posedge clk);
+        serial = make_frame(count % NUM_CAN, 29'(16 + count), 1'b0, 1'b1, 4'(count), now + 8000, 0);
+      end else begin
+        serial = make_frame(count % NUM_CAN, 29'(16 + count), 1'b0, 1'b1, 4'(count), now + 8000, 0);
+        repeat (lead) @(posedge clk);
+        @(negedge clk);
+        step_amount = 32'd20000;
+        step_pending = 1'b1;
+        @(posedge clk);
+        step_cycle = cycle;
+      end
+      count++;
+      repeat (6) @(posedge clk);
+
+      // Shift the frame in the model if its tail was taken before the step clock
+      tail_first = frames[serial].arrived && frames[serial].tail_cycle <= step_cycle;
+      if (tail_first) begin
+        frames[serial].launch += 32'd20000;
+        shifted++;
+      end
+      if (!frames[serial].late) timely++;
+      $display("[%0d] lead %0d: tail %0d clocks after the step edge, launch %0d", cycle, lead,
+               frames[serial].tail_cycle - step_cycle, frames[serial].launch);
+      wait_delivered(count, 20000);
+    end
+    if (shifted == 0 || shifted == count) fail($sformatf("%0d of %0d tails before the step, both sides wanted", shifted, count));
+    if (latency_checked != timely) fail($sformatf("latency measured for %0d of %0d timely frames", latency_checked, timely));
+    final_checks(1);
+  endtask
+
   // Register reset values and refused accesses
   task automatic test_registers();
     logic [31:0] rdata;
@@ -274,6 +325,7 @@
       "stale_after_reset": test_stale_after_reset();
       "backlog_cap": test_backlog_cap();
       "step_shift": test_step_shift();
+      "step_at_tail": test_step_at_tail();
       "registers": test_registers();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
