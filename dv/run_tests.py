@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import heapq
+import json
 import os
 import pathlib
 import signal
@@ -12,6 +14,11 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "sim"
+TIMES = BUILD / "times.json"
+
+# Seconds assumed for a test that has no recorded time, so that top-level tests start first
+DEFAULT_SECONDS = {"top": 600.0}
+UNIT_DEFAULT_SECONDS = 10.0
 
 
 class Test:
@@ -72,11 +79,11 @@ def run_limited(command, log_path, timeout):
             return None, True
 
 
-def build(name, folder, timeout):
+def build(name, folder, timeout, cores):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     command = [
-        "verilator", "--binary", "--assert", "--timing", "-j", "0", "-Wno-fatal",
+        "verilator", "--binary", "--assert", "--timing", "-j", str(cores), "-Wno-fatal",
         "--top-module", "tb", "-f", str((folder / "files.f").relative_to(ROOT)),
         "+define+KGW_SIM", "--x-assign", "unique", "--x-initial", "unique",
         "--Mdir", str(out.relative_to(ROOT)), "-o", "Vtb",
@@ -114,6 +121,82 @@ def run(test, timeout):
     if not test.passed:
         test.reason += f", see {log_path.relative_to(ROOT)}"
     return test
+
+
+class Job:
+    def __init__(self, expected, cores, function, args, order):
+        self.expected = expected
+        self.cores = cores
+        self.function = function
+        self.args = args
+        self.order = order
+
+    def __lt__(self, other):
+        return (-self.expected, self.order) < (-other.expected, other.order)
+
+
+class Scheduler:
+    """Run jobs longest first, each holding its number of cores, never more cores than the machine has."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.free = jobs
+        self.waiting = []
+        self.running = {}
+        self.added = 0
+        self.pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
+
+    def add(self, expected, cores, function, *args):
+        heapq.heappush(self.waiting, Job(expected, min(cores, self.jobs), function, args, self.added))
+        self.added += 1
+
+    def start(self):
+        # The longest job waits for its cores rather than let shorter ones pass it
+        while self.waiting and self.waiting[0].cores <= self.free:
+            job = heapq.heappop(self.waiting)
+            self.free -= job.cores
+            self.running[self.pool.submit(job.function, *job.args)] = job
+
+    def results(self):
+        """Yield each finished job with its result; jobs added meanwhile join the queue."""
+        self.start()
+        while self.running:
+            done, _ = concurrent.futures.wait(self.running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                job = self.running.pop(future)
+                self.free += job.cores
+                yield job, future.result()
+            self.start()
+        self.pool.shutdown()
+
+
+def build_cores(name, builds, jobs):
+    """The top-level build, or a build run alone, gets half the machine, any other build two cores."""
+    if name == "top" or builds == 1:
+        return max(1, jobs // 2)
+    return min(2, jobs)
+
+
+def read_times():
+    """Seconds each test took in the last run that ran it."""
+    try:
+        return json.loads(TIMES.read_text())
+    except (OSError, ValueError):
+        return {}
+
+
+def write_times(history, tests):
+    for test in tests:
+        if test.seconds > 0:
+            history[test.label] = round(test.seconds, 1)
+    TIMES.parent.mkdir(parents=True, exist_ok=True)
+    TIMES.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
+
+
+def expected_seconds(test, history):
+    if test.label in history:
+        return history[test.label]
+    return DEFAULT_SECONDS.get(test.build, UNIT_DEFAULT_SECONDS)
 
 
 def report(test):
@@ -155,28 +238,33 @@ def main():
 
     jobs = os.cpu_count() or 1
     print(f"building {len(tests)} testbench(es), {len(everything)} test(s), {jobs} jobs", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        pending = {pool.submit(build, name, builds[name], args.timeout): name for name in tests}
-        while pending:
-            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                name = pending.pop(future)
-                result = future.result()
-                if isinstance(result, Test):
-                    report(result)
-                    continue
-                ok, reason, seconds = result
-                print(f"{'BUILT' if ok else 'BUILD-FAIL':10} {name:40} {seconds:7.1f} s"
-                      + ("" if ok else f"  ({reason})"), flush=True)
-                for test in tests[name]:
-                    if ok:
-                        pending[pool.submit(run, test, args.timeout)] = name
-                    else:
-                        # A broken build fails every test in it, known issue or not
-                        test.reason = reason
-                        test.known = None
-                        report(test)
+    history = read_times()
+    scheduler = Scheduler(jobs)
 
+    # Start the builds whose tests take longest first, each with its share of the cores
+    for name in tests:
+        expected = sum(expected_seconds(test, history) for test in tests[name])
+        cores = build_cores(name, len(tests), jobs)
+        scheduler.add(expected, cores, build, name, builds[name], args.timeout, cores)
+
+    for job, result in scheduler.results():
+        if isinstance(result, Test):
+            report(result)
+            continue
+        name = job.args[0]
+        ok, reason, seconds = result
+        print(f"{'BUILT' if ok else 'BUILD-FAIL':10} {name:40} {seconds:7.1f} s"
+              + ("" if ok else f"  ({reason})"), flush=True)
+        for test in tests[name]:
+            if ok:
+                scheduler.add(expected_seconds(test, history), 1, run, test, args.timeout)
+            else:
+                # A broken build fails every test in it, known issue or not
+                test.reason = reason
+                test.known = None
+                report(test)
+
+    write_times(history, everything)
     known = [t for t in everything if t.known]
     for test in known:
         state = "passes now" if test.passed else "fails"
