@@ -14,13 +14,24 @@ package kgw_scoreboard_pkg;
     longint ring[TIME_RING];
     bit     started;
 
+    // Steps of the time output, any change other than the 3 or 4 ns of one clock
+    int     steps;
+    longint step_clock;
+    longint step_offset;
+
     // Extend the 32-bit time output to 64 bits
     function void update(bit [31:0] time_ns);
       if (!started) begin
         linear_ns = longint'(time_ns);
         started = 1'b1;
       end else begin
-        linear_ns += longint'(32'(time_ns - linear_ns[31:0]));
+        longint delta = longint'(int'(time_ns - linear_ns[31:0]));
+        linear_ns += delta;
+        if (delta < 3 || delta > 4) begin
+          steps++;
+          step_clock = clock + 1;
+          step_offset = delta - 3;
+        end
       end
       clock++;
       ring[clock % TIME_RING] = linear_ns;
@@ -39,7 +50,9 @@ package kgw_scoreboard_pkg;
     function longint first_clock_at(longint time_ns);
       longint k = clock;
       if (ring[k % TIME_RING] < time_ns) return -1;
-      while (k > 1 && k > clock - TIME_RING + 1 && ring[(k - 1) % TIME_RING] >= time_ns) k--;
+      // Stop at a backward step, whose clocks before it belong to the earlier time line
+      while (k > 1 && k > clock - TIME_RING + 1 && ring[(k - 1) % TIME_RING] >= time_ns
+             && ring[(k - 1) % TIME_RING] <= ring[k % TIME_RING]) k--;
       return k;
     endfunction
   endclass
@@ -86,6 +99,17 @@ package kgw_scoreboard_pkg;
 
     // Next slot expected per stream
     longint        next_slot_ns[NUM_STREAMS];
+
+    // Container times in [hole_from, hole_to) of a port that never fire, after a forward restart
+    longint        hole_from[NUM_PORTS][$];
+    longint        hole_to[NUM_PORTS][$];
+
+    // Slots due in [late_from, late_to) fire at late_to, after a forward step within a cycle
+    longint        late_from[$];
+    longint        late_to[$];
+
+    // Slots that the test expects the egress to drop as oversize
+    int            oversize_expected[NUM_STREAMS];
     bit            listed[NUM_STREAMS];
     kgw_slot_record slots[string];
     bit            first_cycle_open[NUM_STREAMS];
@@ -127,7 +151,11 @@ package kgw_scoreboard_pkg;
       packer = new();
       sequencer = new();
       counters = new();
+      late_from.delete();
+      late_to.delete();
       foreach (calendars[p]) begin
+        hole_from[p].delete();
+        hole_to[p].delete();
         calendars[p].delete();
         schedules[p].delete();
         last_express[p] = null;
@@ -136,6 +164,7 @@ package kgw_scoreboard_pkg;
         next_slot_ns[s] = -1;
         listed[s] = 1'b0;
         first_cycle_open[s] = 1'b0;
+        oversize_expected[s] = 0;
       end
       slots.delete();
       forwarded.delete();
@@ -194,6 +223,7 @@ package kgw_scoreboard_pkg;
           if (to_ns > from_ns + 2 * calendar.cycle_time + 1) to_ns = from_ns + 2 * calendar.cycle_time + 1;
           calendar.slots(from_ns, to_ns, found);
           foreach (found[i]) begin
+            if (in_hole(p, found[i].container_time)) continue;
             if (found[i].stream == stream) begin
               if (best < 0 || found[i].container_time < best) best = found[i].container_time;
               break;
@@ -202,6 +232,83 @@ package kgw_scoreboard_pkg;
         end
       end
       return best;
+    endfunction
+
+    function bit in_hole(int port, longint container_time);
+      foreach (hole_from[port][i]) begin
+        if (container_time >= hole_from[port][i] && container_time < hole_to[port][i]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Queued frames are moved into the stepped time line, so that their linear ages stay monotonic ones
+    function void time_step(longint offset);
+      foreach (packer.queue[q]) begin
+        foreach (packer.queue[q][i]) begin
+          packer.queue[q][i].handover_ns += offset;
+          packer.queue[q][i].intake_ns += offset;
+        end
+      end
+    endfunction
+
+    // Forward step within a cycle: slots due in the skipped time fire at the new time
+    function void late_slots(longint from_ns, longint to_ns);
+      late_from.push_back(from_ns);
+      late_to.push_back(to_ns);
+    endfunction
+
+    // Restart of a port's counter after a long step: the first cycle at or after new_ns + lead starts it, and
+    // slots not yet fired before it never fire. Slot records at or after it are forgotten, because a backward
+    // step runs those container times again.
+    function void restart(int port, longint old_ns, longint new_ns);
+      ref_calendar calendar;
+      longint first_start;
+      if (calendars[port].size() == 0) return;
+      calendar = calendars[port][calendars[port].size()-1];
+      if (calendar.cycle_time <= 0) return;
+      first_start = calendar.first_start_at_or_after(new_ns + calendar.lead);
+      if (new_ns > old_ns) begin
+        hole_from[port].push_back(old_ns + calendar.lead + 1);
+        hole_to[port].push_back(first_start);
+      end
+      begin
+        string stale[$];
+        foreach (slots[key]) if (slots[key].container_time >= first_start) stale.push_back(key);
+        foreach (stale[i]) slots.delete(stale[i]);
+      end
+      foreach (calendar.stream[i]) begin
+        int s = calendar.stream[i];
+        if (next_slot_ns[s] > old_ns + calendar.lead || next_slot_ns[s] >= first_start) begin
+          next_slot_ns[s] = slot_after(s, first_start - 1);
+        end
+      end
+      $display("scoreboard: port %0d restarts at the cycle starting %0d ns", port, first_start);
+    endfunction
+
+    // Slot whose container the egress drops as oversize: the packer builds it from the records that were
+    // certainly eligible, so the test keeps the stream's frames away from the firing time
+    function void slot_dropped(int stream, longint container_time);
+      int eligible[NUM_CAN];
+      ref_selection selection;
+      longint fire_ns = container_time - lead_at(container_time);
+      if (next_slot_ns[stream] != container_time) begin
+        error($sformatf("stream %0d: dropped slot at %0d ns is not the slot due at %0d ns", stream,
+                        container_time, next_slot_ns[stream]));
+      end
+      for (int c = 0; c < NUM_CAN; c++) begin
+        eligible[c] = 0;
+        foreach (packer.queue[stream * NUM_CAN + c][i]) begin
+          if (packer.queue[stream * NUM_CAN + c][i].handover_ns + intake_max_ns < fire_ns) eligible[c] = i + 1;
+        end
+      end
+      selection = packer.select(stream, fire_ns, eligible);
+      void'(sequencer.take(stream));
+      containers_built[stream]++;
+      if (selection.taken.size() == 0) empty_built[stream]++;
+      oversize_expected[stream]++;
+      next_slot_ns[stream] = slot_after(stream, container_time);
+      $display("scoreboard: stream %0d slot %0d ns, %0d records, %0d bytes, expected dropped as oversize", stream,
+               container_time, selection.taken.size(), 40 + selection.record_bytes);
     endfunction
 
     // Lead of the calendar in force for a container time
@@ -365,6 +472,7 @@ package kgw_scoreboard_pkg;
       int uncertain;
       int s = seen.stream;
       longint fire_ns = seen.container_time - lead_at(seen.container_time);
+      foreach (late_from[i]) if (fire_ns >= late_from[i] && fire_ns < late_to[i]) fire_ns = late_to[i];
       if (!listed[s]) begin
         error($sformatf("container for stream %0d, which no calendar lists", s));
         return 1'b0;

@@ -924,6 +924,15 @@ module tb;
   `include "tests/isolation.sv"
   `include "tests/reset_traffic.sv"
   `include "tests/gate_swap.sv"
+  `include "tests/sched_checks.sv"
+  `include "tests/hold_advance.sv"
+  `include "tests/swap_phases.sv"
+  `include "tests/swap_close.sv"
+  `include "tests/time_backward.sv"
+  `include "tests/time_forward.sv"
+  `include "tests/live_change.sv"
+  `include "tests/oversize.sv"
+  `include "tests/host_sched.sv"
 
   initial begin
     build_environment();
@@ -939,6 +948,16 @@ module tb;
       "isolation": test_isolation();
       "reset_traffic": test_reset_traffic();
       "gate_swap": test_gate_swap();
+      "hold_advance": test_hold_advance();
+      "swap_phases": test_swap_phases();
+      "swap_close": test_swap_close();
+      "time_backward": test_time_backward();
+      "time_forward": test_time_forward();
+      "live_change": test_live_change();
+      "oversize": test_oversize();
+      "preempt_bulk": test_preempt_bulk();
+      "swap_held": test_swap_held();
+      "dwrr_shares": test_dwrr_shares();
       "rx_path", "frer_links", "malformed", "can_egress_order", "time_step": begin
         error($sformatf("test %s is not written yet", test_name));
       end
