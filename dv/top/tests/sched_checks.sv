@@ -178,8 +178,7 @@ task automatic arm_schedule(int port, ref_gate_entry entries[$], longint cycle_t
   admin_calendar[port].base_time = adjusted;
   admin_calendar[port].lead = lead;
   sb.lead_ns = lead;
-  sb.add_epoch(port, admin_calendar[port], schedule, !schedule_started[port]);
-  schedule_started[port] = 1'b1;
+  sb.add_epoch(port, admin_calendar[port], schedule);
   admin_calendar[port] = null;
 endtask
 
