@@ -307,7 +307,21 @@
         fail($sformatf("%0d timestamp reports, %0d expected", seen_timestamps.size(), expected_timestamps.size()));
       end
     end
-    if (seen_drops.size() != expected_drop_reports.size()) begin
+    if (allow_lost) begin
+      int next;
+      next = 0;
+      foreach (seen_drops[index]) begin
+        while (next < expected_drop_reports.size() && !same_report(expected_drop_reports[next], seen_drops[index])) begin
+          next++;
+        end
+        if (next == expected_drop_reports.size()) begin
+          fail($sformatf("drop report %0d tag %0d out of order or not expected", index, seen_drops[index].tag));
+          break;
+        end
+        next++;
+        checked++;
+      end
+    end else if (seen_drops.size() != expected_drop_reports.size()) begin
       fail($sformatf("%0d drop reports, %0d expected", seen_drops.size(), expected_drop_reports.size()));
     end else begin
       foreach (seen_drops[index]) begin
