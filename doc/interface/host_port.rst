@@ -63,7 +63,9 @@ A message is one AXI4-Stream packet, from its first beat to the beat with
 ``tlast``. Beat 0 is the header word. Frame bytes follow from beat 1 in the
 byte order of the block's streams (byte ``k`` of the frame in beat
 ``1 + k / 4`` at ``tdata[8j+7:8j]``, ``j = k mod 4``). ``tkeep`` is read only
-on the ``tlast`` beat. Every other beat carries four bytes. Header fields are
+on the ``tlast`` beat. Every other beat carries four bytes, and the block
+drives ``tkeep`` 0xF on every beat it sends except the last beat of a
+received frame. Header fields are
 given as bit ranges of ``tdata``.
 
 .. list-table:: Message types
@@ -226,8 +228,9 @@ this order:
      - Account 256 refused a cell for a copy
      - No buffer (4)
 
-Every drop is counted in the port set of each port in ``PORTS``, so a frame
-for both ports counts twice. A malformed header counts once, on port A
+A refusal of a cell for either copy drops the frame on both ports. Every
+drop is counted in the port set of each port in ``PORTS``, so a frame for
+both ports counts twice. A malformed header counts once, on port A
 (index 0). Cells already granted to a dropped frame are freed. After a
 refusal the remaining cells of the frame are still requested and, if
 granted, freed, because the request stream runs ahead of the answers. A
