@@ -520,11 +520,15 @@ staging and queue limits and the commit pause rules.
    * - ``random``
      - Random filters, gates, meters, refusals, PTP and MAC errors with
        back-pressure on every port (two seeds)
+   * - ``host_stall``
+     - The best-effort lane held while seven PTP frames and seven
+       containers arrive. Every container is delivered during the stall,
+       four PTP frames fill the pending list and three are dropped with
+       ``DROP_CONGESTED``, and the four are delivered after the release.
 
 Host frames are checked on the best-effort lane with their bytes, port,
-context and length. The testbench never stalls that lane and drives the PTP
-view as zero, so ``DROP_CONGESTED`` and the ingress timestamp are not
-covered here.
+context and length. Only ``host_stall`` stalls that lane, and the testbench
+drives the PTP view as zero, so the ingress timestamp is not covered here.
 
 Apart from ``meter_refill``, the meter tests use zero rates, so colors
 follow from the bucket sizes alone. ``meter_refill`` checks the refill only
@@ -532,6 +536,6 @@ with margins of tens of bytes, not to the token. No test covers the walker
 over an idle time near 2\ :sup:`31` ns, the excess rate, or the overrun drop
 of step 1.
 
-All ten entries of ``tests.txt`` pass with assertions on. The unit has not
+All eleven entries of ``tests.txt`` pass with assertions on. The unit has not
 been synthesized or timed on its own, so this chapter gives no timing
 figure.

@@ -217,10 +217,11 @@ module tb;
 
   always @(negedge clk) begin
     fabric.ready[0] <= $urandom_range(99) >= fabric_stall_percent;
-    fabric.ready[1] <= 1'b1;
+    fabric.ready[1] <= !host_hold;
   end
 
   // Host frames on the best-effort lane
+  bit host_hold;
   int host_cells[$];
   desc_host_egress_t host_desc;
   bit in_host_packet;

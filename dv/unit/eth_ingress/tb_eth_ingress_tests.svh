@@ -7,6 +7,7 @@
   longint meter_committed[NUM_STREAMS];
   longint meter_excess[NUM_STREAMS];
   bit unmatched_to_host_model;
+  bit expect_congested;
   int expected_counts[string];
   packet_t expected_packets[$];
   int expected_frer_requests;
@@ -266,6 +267,9 @@
         end
       end
     end
+    if (reason == DROP_NONE && host && expect_congested) begin
+      reason = DROP_CONGESTED;
+    end
     if (reason != DROP_NONE) begin
       count(STAT_SET_PORT, PORT, reason);
       if (known) count(STAT_SET_STREAM, stream, reason);
@@ -453,6 +457,32 @@
     send_one(0, build_frame(48'h0200_0000_0055, 1, 12'd3, 0, 0, 16'h0800, 64), 0, 0);
     csr_access(1, 0, '0, word, error);
     if (word != 32'd1) fail("CONTROL reads back wrong");
+    check_all();
+  endtask
+
+  // The best-effort pending list holds four frames, so the fifth host frame of a stall is congested
+  task automatic test_host_stall();
+    int containers;
+    place_stream(48'h0200_0000_0001, 12'd5, 0, 1);
+    set_filter(1, container_filter(1522), 0);
+    sync_contexts();
+    $display("  best-effort lane held while PTP frames and containers arrive");
+    host_hold = 1;
+    for (int index = 0; index < 7; index++) begin
+      expect_congested = index >= 4;
+      send_one(index % 2, build_frame(48'h0180_C200_000E, 0, 0, 0, 0, 16'h88F7, 64 + index), 0, 0);
+      expect_congested = 0;
+      send_one(index % 2, build_frame(48'h0200_0000_0001, 1, 12'd5, 1, index, 16'h88B5, 100), 0, 0);
+    end
+    repeat (200) @(posedge clk);
+    containers = 0;
+    foreach (received[index]) begin
+      if (received[index].host) fail("host frame delivered while the lane was held");
+      else containers++;
+    end
+    if (containers != 7) fail($sformatf("%0d of 7 containers delivered while the host lane was held", containers));
+    $display("  release the lane");
+    host_hold = 0;
     check_all();
   endtask
 
@@ -766,6 +796,8 @@
     alloc_stall_percent = 5;
     frer_force_discard = 0;
     check_data = 1;
+    host_hold = 0;
+    expect_congested = 0;
     for (int account = 0; account < NUM_ACCOUNTS; account++) refuse_account[account] = 0;
     fork
       drive_context(0);
@@ -783,6 +815,7 @@
       "meter_shared": test_meter_shared();
       "meter_refill": test_meter_refill();
       "random": test_random();
+      "host_stall": test_host_stall();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
