@@ -50,8 +50,8 @@ that none does yet.
      - Medium
      - One pending list per virtual channel at each producer, scheduled
        first, and a full best-effort list drops with "congested".
-     - ``cell_fabric/be_stall``, ``can_ingress/congested`` and ``host_port/out_stall``. The top-level case with a
-       stalled host is not written yet.
+     - ``cell_fabric/be_stall``, ``can_ingress/congested``, ``eth_ingress/host_stall`` and
+       ``host_port/out_stall``. The top-level case with a stalled host is not written yet.
    * - 6
      - The head flit carries too little for the sink to queue a frame, so
        each dequeue or insert needs a dependent cell read, and local
