@@ -472,8 +472,9 @@ read queues, and that a frame's last word comes from its tail cell.
        timestamps of one and of all four interfaces in one clock
    * - ``drops``
      - Malformed headers, a header with ``tlast``, bad ``tkeep``, the error
-       flag, frames of 13, 1,523 and 2,100 bytes, refused cells, with drop
-       reports for tagged frames and recovery afterwards
+       flag, frames of 13, 1,523 and 2,100 bytes, refused cells and one
+       refused copy of a frame for both ports, with drop reports for tagged
+       frames and recovery afterwards
    * - ``reset_resync``
      - Reset while both directions are in mid-message, a register read and a
        ``host_in`` beat in the first clock after ``operational`` rises, the

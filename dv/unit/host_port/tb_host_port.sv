@@ -181,6 +181,7 @@ module tb;
   logic [CELL_BITS-1:0] cell_store[NUM_CELLS];
   int free_cells[$];
   bit refuse_ingress;
+  int refuse_next;
   int stall_percent;
   logic [ALLOC_LATENCY-1:0] alloc_pipe;
   logic [READ_LATENCY-1:0] read_pipe;
@@ -221,7 +222,10 @@ module tb;
     end else begin
       if (alloc_pipe[ALLOC_LATENCY-1]) begin
         ingress_buffer.alloc_resp_valid <= 1'b1;
-        if (!refuse_ingress && free_cells.size() > 0) begin
+        if (refuse_next > 0) begin
+          refuse_next--;
+          refusals++;
+        end else if (!refuse_ingress && free_cells.size() > 0) begin
           int cell_index;
           cell_index = free_cells.pop_front();
           owner[cell_index] = OWNER_INGRESS;

@@ -467,6 +467,12 @@
     send(1, 4, 0, 0, make_bytes(40, 11), 1);
     wait_quiet();
     refuse_ingress = 0;
+
+    // Only the first allocation, port A's copy of the first cell, is refused
+    $display("  one copy refused");
+    refuse_next = 1;
+    send(3, 5, 1, 8'h19, make_bytes(200, 13), 1);
+    wait_quiet();
     send(3, 4, 1, 8'h18, make_bytes(200, 12), 0);
     check_all(0);
   endtask
@@ -646,6 +652,7 @@
     feed_gap_percent = 10;
     out_hold = 0;
     refuse_ingress = 0;
+    refuse_next = 0;
     fork
       drive_host_in();
       feed_frames();
