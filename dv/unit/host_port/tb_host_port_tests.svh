@@ -307,7 +307,21 @@
         fail($sformatf("%0d timestamp reports, %0d expected", seen_timestamps.size(), expected_timestamps.size()));
       end
     end
-    if (seen_drops.size() != expected_drop_reports.size()) begin
+    if (allow_lost) begin
+      int next;
+      next = 0;
+      foreach (seen_drops[index]) begin
+        while (next < expected_drop_reports.size() && !same_report(expected_drop_reports[next], seen_drops[index])) begin
+          next++;
+        end
+        if (next == expected_drop_reports.size()) begin
+          fail($sformatf("drop report %0d tag %0d out of order or not expected", index, seen_drops[index].tag));
+          break;
+        end
+        next++;
+        checked++;
+      end
+    end else if (seen_drops.size() != expected_drop_reports.size()) begin
       fail($sformatf("%0d drop reports, %0d expected", seen_drops.size(), expected_drop_reports.size()));
     end else begin
       foreach (seen_drops[index]) begin
@@ -453,6 +467,12 @@
     send(1, 4, 0, 0, make_bytes(40, 11), 1);
     wait_quiet();
     refuse_ingress = 0;
+
+    // Only the first allocation, port A's copy of the first cell, is refused
+    $display("  one copy refused");
+    refuse_next = 1;
+    send(3, 5, 1, 8'h19, make_bytes(200, 13), 1);
+    wait_quiet();
     send(3, 4, 1, 8'h18, make_bytes(200, 12), 0);
     check_all(0);
   endtask
@@ -632,6 +652,7 @@
     feed_gap_percent = 10;
     out_hold = 0;
     refuse_ingress = 0;
+    refuse_next = 0;
     fork
       drive_host_in();
       feed_frames();
