@@ -125,6 +125,7 @@ module kgw_can_ingress_policer
   logic [TOKEN_W-1:0] s6_cap;
   logic [TOKEN_W-1:0] s6_cost;
   logic [HISTORY:0] s6_forward_hit;
+  logic [HISTORY:0] s6_newest_hit;
 
   // Seventh stage
   logic [TOKEN_W-1:0] s7_tokens_in;
@@ -328,6 +329,13 @@ module kgw_can_ingress_policer
     end
   end
 
+  // Keep only the newest hit, so the seventh stage selects with a one-hot AND-OR
+  always_comb begin
+    for (int age = 0; age <= HISTORY; age++) begin
+      s6_newest_hit[age] = s6_forward_hit[age] && ((s6_forward_hit & ((HISTORY + 1)'(1) << age) - 1'b1) == '0);
+    end
+  end
+
   // Stage 6 to 7
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -358,20 +366,16 @@ module kgw_can_ingress_policer
     s7_negative_cap <= -SUM_W'(s6_cap);
     s7_negative_cost <= -SUM_W'(s6_cost);
     s7_cap_minus_cost <= SUM_W'(s6_cap) - SUM_W'(s6_cost);
-    s7_forward_hit <= s6_forward_hit;
+    s7_forward_hit <= s6_newest_hit;
   end
 
   // Tokens from the newest write of this bucket since its RAM read
   always_comb begin
-    s7_tokens_in = s7_tokens;
-    for (int age = HISTORY; age >= 1; age--) begin
-      if (s7_forward_hit[age]) begin
-        s7_tokens_in = history[age].value.tokens;
-      end
+    s7_tokens_in = (s7_forward_hit == '0) ? s7_tokens : '0;
+    for (int age = 1; age <= HISTORY; age++) begin
+      s7_tokens_in = s7_tokens_in | ({TOKEN_W{s7_forward_hit[age]}} & history[age].value.tokens);
     end
-    if (s7_forward_hit[0]) begin
-      s7_tokens_in = s8_update.value.tokens;
-    end
+    s7_tokens_in = s7_tokens_in | ({TOKEN_W{s7_forward_hit[0]}} & s8_update.value.tokens);
   end
 
   // Refill to the cap, then take the frame's cost if it fits.
