@@ -112,6 +112,8 @@ module kgw_can_ingress_policer
 
   // Fourth stage
   logic s4_bucket_op;
+  logic [4:0] s3_last_hit;
+  logic [4:0] s4_last_hit;
   logic s4_write;
   time_t s4_last_in;
   time_t s4_difference;
@@ -215,6 +217,24 @@ module kgw_can_ingress_policer
     s4.forward <= s3_forward;
   end
 
+  // Match the third stage's bucket against the writes that the fourth stage will see, newest
+  // first, so the fourth stage selects the forwarded time by registered one-hot flags
+  always_comb begin
+    s3_last_hit[0] = s4.op.valid && s4_write && s4.bucket == s3_bucket;
+    s3_last_hit[1] = s5.op.valid && s5_write && s5.bucket == s3_bucket && !s3_last_hit[0];
+    s3_last_hit[2] = s6.op.valid && s6_write && s6.bucket == s3_bucket && (s3_last_hit[1:0] == '0);
+    s3_last_hit[3] = s7.op.valid && s7_write && s7.bucket == s3_bucket && (s3_last_hit[2:0] == '0);
+    s3_last_hit[4] = s8_update.write && s8_update.bucket == s3_bucket && (s3_last_hit[3:0] == '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_last_hit <= '0;
+    end else begin
+      s4_last_hit <= s3_last_hit;
+    end
+  end
+
   assign s4_profile_read = s4.op.valid && s4.op.kind == OP_READ && s4.op.target == TARGET_POLICER;
   assign s4_read_entry = profile_entry(profile_rdata);
 
@@ -223,22 +243,12 @@ module kgw_can_ingress_policer
 
   // Take the newest last-update time of this bucket still in flight
   always_comb begin
-    s4_last_in = bucket_rdata.last;
-    if (history[1].write && history[1].bucket == s4.bucket) begin
-      s4_last_in = history[1].value.last;
-    end
-    if (s8_update.write && s8_update.bucket == s4.bucket) begin
-      s4_last_in = s8_update.value.last;
-    end
-    if (s7_write && s7.bucket == s4.bucket) begin
-      s4_last_in = s7_last;
-    end
-    if (s6_write && s6.bucket == s4.bucket) begin
-      s4_last_in = s6_last;
-    end
-    if (s5_write && s5.bucket == s4.bucket) begin
-      s4_last_in = s5_last;
-    end
+    s4_last_in = (s4_last_hit == '0) ? bucket_rdata.last : '0;
+    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[0]}} & s5_last);
+    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[1]}} & s6_last);
+    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[2]}} & s7_last);
+    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[3]}} & s8_update.value.last);
+    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[4]}} & history[1].value.last);
   end
 
   // A stamp older than the last update counts as no elapsed time
