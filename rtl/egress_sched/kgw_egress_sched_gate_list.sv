@@ -123,6 +123,7 @@ module kgw_egress_sched_gate_list
   time_t hold_event;
   time_t wrap_cycle_end;
   time_t cut_cycle_end;
+  time_t swap_time_held;
   time_t overshoot;
   logic reaches_cycle_end;
   time_t clipped_end;
@@ -199,6 +200,7 @@ module kgw_egress_sched_gate_list
     hold_event <= scan_start - scan_hold_advance;
     wrap_cycle_end <= scan_cycle_end + scan_cycle_time;
     cut_cycle_end <= swap_time + admin_cycle_time;
+    swap_time_held <= swap_time;
   end
 
   assign raw_end = scan_start + interval;
@@ -219,7 +221,9 @@ module kgw_egress_sched_gate_list
   end
 
   // Cut at the adjusted base time in the push stage, one compare after the RAM
-  assign decoded_cut = swap_near && !scan_crossed && time_reached(decoded_end, swap_time);
+  // The held swap time is current while swap_near is high, which rises clocks after the
+  // timer writes the adjusted base time.
+  assign decoded_cut = swap_near && !scan_crossed && time_reached(decoded_end, swap_time_held);
 
   // Entry to push, with its successor
   always_comb begin
