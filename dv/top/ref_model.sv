@@ -581,6 +581,121 @@ package kgw_ref_pkg;
     endfunction
   endclass
 
+  // CAN egress of locally forwarded frames: one ID-ordered store per destination channel
+  class ref_forward_entry;
+    ref_frame frame;
+    int       destination;
+    bit [29:0] key;
+    longint   arrival_ns;
+    longint   serial;
+    bit       in_controller;
+    bit       delivered;
+  endclass
+
+  class ref_can_egress;
+    ref_forward_entry held[NUM_CAN][$];
+    int               backlog_cap[NUM_CAN] = '{64, 64, 64, 64, 64, 64};
+    int               delivered[NUM_CAN];
+    int               dropped[NUM_CAN];
+    int               arrivals;
+
+    // A frame reaches the store at most this long after its handover; later frames are not yet known there
+    longint           arrival_max_ns = 3000;
+
+    // ID order key {base, IDE, extension}
+    function bit [29:0] order_key(bit ide, bit [28:0] id);
+      if (ide) return {id[28:18], 1'b1, id[17:0]};
+      return {id[10:0], 1'b0, 18'b0};
+    endfunction
+
+    // One copy per destination of an accepted frame; returns the channels whose copy is dropped
+    function bit [5:0] forward(ref_frame frame);
+      bit [5:0] drops = '0;
+      for (int c = 0; c < NUM_CAN; c++) begin
+        ref_forward_entry entry;
+        if (!frame.forward_mask[c]) continue;
+        if (held[c].size() >= backlog_cap[c]) begin
+          drops[c] = 1'b1;
+          dropped[c]++;
+          continue;
+        end
+        entry = new();
+        entry.frame = frame;
+        entry.destination = c;
+        entry.key = order_key(frame.ide, frame.id);
+        entry.arrival_ns = frame.handover_ns;
+        entry.serial = arrivals++;
+        held[c].push_back(entry);
+      end
+      return drops;
+    endfunction
+
+    function bit same_content(ref_frame model, bit [28:0] id, bit ide, bit fdf, bit brs, bit esi, bit [3:0] dlc,
+                              byte unsigned data[$]);
+      bit [28:0] model_id = model.ide ? model.id : {18'b0, model.id[10:0]};
+      bit [28:0] seen_id = ide ? id : {18'b0, id[10:0]};
+      if (model_id != seen_id || model.ide != ide || model.fdf != fdf || model.brs != brs || model.esi != esi
+          || model.dlc != dlc || model.data.size() != data.size()) return 1'b0;
+      foreach (data[i]) if (data[i] != model.data[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // A frame handed to the controller of a channel, whose header beat was first offered at offer_ns. Returns
+    // the matching entry, or null with the problem.
+    function ref_forward_entry handover(int channel, bit [28:0] id, bit ide, bit fdf, bit brs, bit esi,
+                                        bit [3:0] dlc, byte unsigned data[$], longint offer_ns,
+                                        output string problem);
+      bit [29:0] key = order_key(ide, id);
+      int found = -1;
+      problem = "";
+      foreach (held[channel][i]) begin
+        if (held[channel][i].in_controller || held[channel][i].key != key) continue;
+        found = i;
+        break;
+      end
+      if (found < 0) begin
+        problem = $sformatf("no frame with ID 0x%0h%s is held for channel %0d", id, ide ? "x" : "", channel);
+        return null;
+      end
+      if (!same_content(held[channel][found].frame, id, ide, fdf, brs, esi, dlc, data)) begin
+        problem = $sformatf("frame with ID 0x%0h%s differs from the first held one of that ID, %s", id,
+                            ide ? "x" : "", held[channel][found].frame.describe());
+        return null;
+      end
+
+      // A lower key that was surely in the store when the header was offered must have gone first
+      foreach (held[channel][i]) begin
+        ref_forward_entry other = held[channel][i];
+        if (other.in_controller || other.key >= key) continue;
+        if (other.arrival_ns + arrival_max_ns < offer_ns) begin
+          problem = $sformatf("ID 0x%0h offered at %0d ns ahead of %s, held since %0d ns", id, offer_ns,
+                              other.frame.describe(), other.arrival_ns);
+          return null;
+        end
+      end
+      held[channel][found].in_controller = 1'b1;
+      return held[channel][found];
+    endfunction
+
+    // Status of a handed-over frame: done leaves the store, abort competes again
+    function void status(ref_forward_entry entry, bit done);
+      entry.in_controller = 1'b0;
+      if (!done) return;
+      entry.delivered = 1'b1;
+      delivered[entry.destination]++;
+      foreach (held[entry.destination][i]) begin
+        if (held[entry.destination][i] == entry) begin
+          held[entry.destination].delete(i);
+          break;
+        end
+      end
+    endfunction
+
+    function int held_count(int channel);
+      return held[channel].size();
+    endfunction
+  endclass
+
   // One fired slot of a calendar
   class ref_slot;
     int     port;

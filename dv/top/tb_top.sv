@@ -924,6 +924,15 @@ module tb;
   `include "tests/isolation.sv"
   `include "tests/reset_traffic.sv"
   `include "tests/gate_swap.sv"
+  `include "tests/local_forward.sv"
+  `include "tests/egress_store_full.sv"
+  `include "tests/babble_forward.sv"
+  `include "tests/aging.sv"
+  `include "tests/drr_shares.sv"
+  `include "tests/queue_race.sv"
+  `include "tests/slots_512.sv"
+  `include "tests/replicated_once.sv"
+  `include "tests/reservation_change.sv"
 
   initial begin
     build_environment();
@@ -939,6 +948,15 @@ module tb;
       "isolation": test_isolation();
       "reset_traffic": test_reset_traffic();
       "gate_swap": test_gate_swap();
+      "local_forward": test_local_forward();
+      "egress_store_full": test_egress_store_full();
+      "babble_forward": test_babble_forward();
+      "aging": test_aging();
+      "drr_shares": test_drr_shares();
+      "queue_race": test_queue_race();
+      "slots_512": test_slots_512();
+      "replicated_once": test_replicated_once();
+      "reservation_change": test_reservation_change();
       "rx_path", "frer_links", "malformed", "can_egress_order", "time_step": begin
         error($sformatf("test %s is not written yet", test_name));
       end
