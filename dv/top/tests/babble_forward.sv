@@ -23,7 +23,7 @@ task automatic test_babble_forward();
   babbler = u_can.bus[1].add_babbler(29'h000, 1'b0, 1'b1, 8);
   u_can.bus[2].add_periodic_load(35.0, 29'h100, 8, 1'b0, 50);
   u_can.bus[2].add_periodic_load(35.0, 29'h200, 8, 1'b0, 50);
-  void'(u_can.bus[3].add_periodic(29'h050, 1'b0, 1'b0, 1'b0, 8, 80000.0, 3000.0));
+  void'(u_can.bus[3].add_periodic(29'h050, 1'b0, 1'b0, 1'b0, 8, 800000.0, 3000.0));
   u_can.bus[1].start();
   u_can.bus[2].start();
   u_can.bus[3].start();

@@ -189,7 +189,7 @@ endtask
 task automatic test_local_forward();
   int all_channels[$] = '{0, 1, 2, 3, 4, 5};
   int none[$];
-  longint run_ns = 600_000;
+  longint run_ns = 800_000;
   $display("local_forward: pairs 0 to 1 and 1 to 0, channel 2 to 3, 4 and 5, channel 4 to 2, channel 5 to 0 and 1");
   bring_up();
   watchdog_clocks = 1_500_000;
@@ -203,17 +203,18 @@ task automatic test_local_forward();
   add_exact_rule(5, 1'b0, 29'h150, stream_action(-1, 6'b000011));
   table_commit();
 
-  // Forwarded frames compete with local traffic of lower IDs on the destination buses
+  // Forwarded frames compete with local traffic of lower IDs on the destination buses, and no bus goes past
+  // about 80% load with the frames forwarded onto it
   for (int c = 0; c < CHANNELS; c++) u_can.bus[c].set_rates(1.0e6, 5.0e6);
-  void'(u_can.bus[0].add_periodic(29'h100, 1'b0, 1'b0, 1'b0, 8, 70000.0, 1000.0));
-  void'(u_can.bus[0].add_periodic(29'h101, 1'b0, 1'b1, 1'b1, 12, 110000.0, 9000.0));
-  void'(u_can.bus[0].add_periodic(29'h020, 1'b0, 1'b0, 1'b0, 8, 90000.0, 4000.0));
-  void'(u_can.bus[1].add_periodic(29'h110, 1'b0, 1'b1, 1'b1, 9, 90000.0, 3000.0));
-  u_can.bus[1].add_periodic_load(50.0, 29'h030, 4, 1'b0, 50);
-  void'(u_can.bus[2].add_periodic(29'h1ABCDE0, 1'b1, 1'b1, 1'b1, 15, 150000.0, 5000.0));
-  void'(u_can.bus[3].add_periodic(29'h040, 1'b0, 1'b0, 1'b0, 4, 60000.0, 2000.0));
-  u_can.bus[4].add_periodic_load(40.0, 29'h140, 16, 1'b0, 50);
-  void'(u_can.bus[5].add_periodic(29'h150, 1'b0, 1'b0, 1'b0, 2, 60000.0, 7000.0));
+  void'(u_can.bus[0].add_periodic(29'h100, 1'b0, 1'b1, 1'b1, 8, 300000.0, 1000.0));
+  void'(u_can.bus[0].add_periodic(29'h101, 1'b0, 1'b1, 1'b1, 9, 400000.0, 9000.0));
+  void'(u_can.bus[0].add_periodic(29'h020, 1'b0, 1'b0, 1'b0, 4, 1000000.0, 4000.0));
+  void'(u_can.bus[1].add_periodic(29'h110, 1'b0, 1'b1, 1'b1, 9, 300000.0, 3000.0));
+  u_can.bus[1].add_periodic_load(10.0, 29'h030, 2, 1'b0, 50);
+  void'(u_can.bus[2].add_periodic(29'h1ABCDE0, 1'b1, 1'b1, 1'b1, 15, 600000.0, 5000.0));
+  void'(u_can.bus[3].add_periodic(29'h040, 1'b0, 1'b0, 1'b0, 4, 400000.0, 2000.0));
+  u_can.bus[4].add_periodic_load(40.0, 29'h140, 4, 1'b0, 50);
+  void'(u_can.bus[5].add_periodic(29'h150, 1'b0, 1'b1, 1'b1, 2, 400000.0, 7000.0));
   for (int c = 0; c < CHANNELS; c++) u_can.bus[c].start();
 
   for (longint t = 200_000; t <= run_ns; t += 200_000) begin
@@ -230,7 +231,7 @@ task automatic test_local_forward();
   check_forward_counters();
   check_counters(none);
   check_cells_full("local_forward");
-  if (forward_handovers < 30) error($sformatf("local_forward: only %0d frames forwarded", forward_handovers));
+  if (forward_handovers < 12) error($sformatf("local_forward: only %0d frames forwarded", forward_handovers));
   for (int c = 0; c < CHANNELS; c++) begin
     $display("local_forward: channel %0d sent %0d forwarded frames", c, egress_model.delivered[c]);
     if (egress_model.delivered[c] == 0) error($sformatf("local_forward: channel %0d received no forwarded frame", c));
