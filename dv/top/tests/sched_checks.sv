@@ -23,6 +23,9 @@ longint hold_skip_from[$];
 longint hold_skip_to[$];
 longint hold_restart_clock[$];
 
+// Containers seen on both ports in the clock in which the last time step was seen
+int     containers_at_step;
+
 // Every hold event of a port's schedules, with the level it sets, in time order
 function automatic void hold_event_list(int port, longint to_ns, ref longint times[$], ref bit levels[$]);
   gate_span_t spans_list[$];
@@ -67,7 +70,8 @@ function automatic void check_hold_clocks(int port, longint from_clock, longint 
   for (longint k = from_clock - 2; k <= to_clock; k++) begin
     if (time_track.ring[k % TIME_RING] > reach) reach = time_track.ring[k % TIME_RING];
   end
-  hold_event_list(port, reach + 1000, times, levels);
+  // Reach a full longest cycle ahead, because an armed list can raise hold before its base time
+  hold_event_list(port, reach + 4_000_000, times, levels);
 
   for (longint k = from_clock; k <= to_clock; k++) begin
     longint j = k - 2;
@@ -236,6 +240,7 @@ task automatic step_time(longint target_ns, longint offset_ns, output longint ol
       return;
     end
   end
+  containers_at_step = sb.containers_seen[0] + sb.containers_seen[1];
   step_clock = time_track.step_clock;
   new_ns = time_track.ring[step_clock % TIME_RING];
   old_ns = time_track.ring[(step_clock - 1) % TIME_RING];

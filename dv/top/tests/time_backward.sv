@@ -44,8 +44,8 @@ task automatic test_time_backward();
 
   // Step back 35 us from 45 us into a cycle, to before the class 7 window that has just run
   start = cycle_start_at(base, cycle, time_track.linear_ns) + cycle;
-  seen_before = sb.containers_seen[0];
   step_time(start + 45000, -35000, old_ns, new_ns);
+  seen_before = containers_at_step;
   wait_until_ns(old_ns);
   if (sb.containers_seen[0] != seen_before) begin
     error($sformatf("time_backward: %0d containers sent while the time ran again up to %0d ns",
