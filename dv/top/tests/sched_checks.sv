@@ -235,7 +235,7 @@ task automatic step_time(longint target_ns, longint offset_ns, output longint ol
   // Wait for the step on the time output
   while (time_track.steps == steps_before) begin
     @(posedge clk);
-    if (time_track.linear_ns > target_ns + 1000) begin
+    if (time_track.steps == steps_before && time_track.linear_ns > target_ns + 1000) begin
       error($sformatf("no time step seen by %0d ns", time_track.linear_ns));
       return;
     end

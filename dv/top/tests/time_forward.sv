@@ -11,15 +11,16 @@ task automatic test_time_forward();
   longint start;
   longint old_ns;
   longint new_ns;
-  $display("time_forward: steps forward within a cycle and by more than a cycle, records expire after 150 us");
+  $display("time_forward: steps forward within a cycle and by more than a cycle, records expire after 215 us");
   bring_up();
   watchdog_clocks = 8_000_000;
   sched_traffic(90, 3, 2'b01, 30.0);
 
-  // Every record waits at most one cycle, the lead and its intake, so none of them expires
+  // A record waits at most 200 us of monotonic time, when the restart skips a slot of stream 92, so none of
+  // them expires. Ages taken from the linear time would pass 215 us in the second and third steps.
   foreach (streams[i]) begin
     entry = make_stream(streams[i], 2'b01);
-    entry.max_age = 150000;
+    entry.max_age = 215000;
     set_stream(streams[i], entry);
   end
   table_commit();
