@@ -55,7 +55,9 @@ task automatic test_live_change();
     // cleared, and class 7 configured as it is
     while (time_track.linear_ns < base + n * cycle - 30000) begin
       int writes = 1 + int'($urandom_range(15));
+      int can_writes = 0;
       for (int w = 0; w < writes; w++) begin
+        if (w % 4 != 3) can_writes++;
         case (w % 4)
           0: add_masked_rule(w % 2, 0, 1'b0, 29'(w % 2), mask_any_channel(29'h1), stream_action(100 + w % 2));
           1: begin
@@ -78,7 +80,7 @@ task automatic test_live_change();
           end
         endcase
       end
-      timed_commit(writes, pause);
+      timed_commit(writes, can_writes, pause);
       commits++;
       if (pause > pause_max) pause_max = pause;
       wait_ns(20000);

@@ -198,14 +198,18 @@ task automatic set_class(int port, int tc, int quantum, int max_length, bit expr
   table_commit();
 endtask
 
-// Commit with the pause compared with the bound of the registers chapter, W + 3N + 2 with W at most 64
-task automatic timed_commit(int writes, output int pause);
+// Commit with the pause compared with the bound of the registers chapter: W of at most 64 clocks, two clocks
+// per write plus its answer time, and two more. CAN ingress answers a table write 10 clocks after taking it,
+// and the other owners written here answer in the next clock.
+task automatic timed_commit(int writes, int can_writes, output int pause);
   bit [31:0] value;
+  int bound = 64 + 3 * (writes - can_writes) + 12 * can_writes + 2;
   table_commit();
   host.read_ok(GLOBAL_COMMIT_PAUSE, value);
   pause = int'(value);
-  if (pause > 64 + 3 * writes + 2) begin
-    error($sformatf("commit of %0d writes paused for %0d clocks, bound %0d", writes, pause, 64 + 3 * writes + 2));
+  if (pause > bound) begin
+    error($sformatf("commit of %0d writes (%0d to CAN ingress) paused for %0d clocks, bound %0d", writes, can_writes,
+                    pause, bound));
   end
   if (pause < 3 * writes + 2) error($sformatf("commit of %0d writes reports a pause of %0d clocks", writes, pause));
 endtask
