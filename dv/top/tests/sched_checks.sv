@@ -23,6 +23,9 @@ longint hold_skip_from[$];
 longint hold_skip_to[$];
 longint hold_restart_clock[$];
 
+// Containers seen on both ports in the clock in which the last time step was seen
+int     containers_at_step;
+
 // Every hold event of a port's schedules, with the level it sets, in time order
 function automatic void hold_event_list(int port, longint to_ns, ref longint times[$], ref bit levels[$]);
   gate_span_t spans_list[$];
@@ -67,7 +70,8 @@ function automatic void check_hold_clocks(int port, longint from_clock, longint 
   for (longint k = from_clock - 2; k <= to_clock; k++) begin
     if (time_track.ring[k % TIME_RING] > reach) reach = time_track.ring[k % TIME_RING];
   end
-  hold_event_list(port, reach + 1000, times, levels);
+  // Reach a full longest cycle ahead, because an armed list can raise hold before its base time
+  hold_event_list(port, reach + 4_000_000, times, levels);
 
   for (longint k = from_clock; k <= to_clock; k++) begin
     longint j = k - 2;
@@ -193,14 +197,18 @@ task automatic set_class(int port, int tc, int quantum, int max_length, bit expr
   table_commit();
 endtask
 
-// Commit with the pause compared with the bound of the registers chapter, W + 3N + 2 with W at most 64
-task automatic timed_commit(int writes, output int pause);
+// Commit with the pause compared with the bound of the registers chapter: W of at most 64 clocks, two clocks
+// per write plus its answer time, and two more. CAN ingress answers a table write 10 clocks after taking it,
+// and the other owners written here answer in the next clock.
+task automatic timed_commit(int writes, int can_writes, output int pause);
   bit [31:0] value;
+  int bound = 64 + 3 * (writes - can_writes) + 12 * can_writes + 2;
   table_commit();
   host.read_ok(GLOBAL_COMMIT_PAUSE, value);
   pause = int'(value);
-  if (pause > 64 + 3 * writes + 2) begin
-    error($sformatf("commit of %0d writes paused for %0d clocks, bound %0d", writes, pause, 64 + 3 * writes + 2));
+  if (pause > bound) begin
+    error($sformatf("commit of %0d writes (%0d to CAN ingress) paused for %0d clocks, bound %0d", writes, can_writes,
+                    pause, bound));
   end
   if (pause < 3 * writes + 2) error($sformatf("commit of %0d writes reports a pause of %0d clocks", writes, pause));
 endtask
@@ -230,11 +238,12 @@ task automatic step_time(longint target_ns, longint offset_ns, output longint ol
   // Wait for the step on the time output
   while (time_track.steps == steps_before) begin
     @(posedge clk);
-    if (time_track.linear_ns > target_ns + 1000) begin
+    if (time_track.steps == steps_before && time_track.linear_ns > target_ns + 1000) begin
       error($sformatf("no time step seen by %0d ns", time_track.linear_ns));
       return;
     end
   end
+  containers_at_step = sb.containers_seen[0] + sb.containers_seen[1];
   step_clock = time_track.step_clock;
   new_ns = time_track.ring[step_clock % TIME_RING];
   old_ns = time_track.ring[(step_clock - 1) % TIME_RING];
