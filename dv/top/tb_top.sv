@@ -924,6 +924,7 @@ module tb;
   `include "tests/isolation.sv"
   `include "tests/reset_traffic.sv"
   `include "tests/gate_swap.sv"
+  `include "rx_env.sv"
 
   initial begin
     build_environment();
@@ -939,9 +940,6 @@ module tb;
       "isolation": test_isolation();
       "reset_traffic": test_reset_traffic();
       "gate_swap": test_gate_swap();
-      "rx_path", "frer_links", "malformed", "can_egress_order", "time_step": begin
-        error($sformatf("test %s is not written yet", test_name));
-      end
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
