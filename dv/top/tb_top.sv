@@ -925,6 +925,7 @@ module tb;
   `include "tests/reset_traffic.sv"
   `include "tests/gate_swap.sv"
   `include "rx_env.sv"
+  `include "tests/rx_path.sv"
 
   initial begin
     build_environment();
@@ -940,6 +941,7 @@ module tb;
       "isolation": test_isolation();
       "reset_traffic": test_reset_traffic();
       "gate_swap": test_gate_swap();
+      "rx_path": test_rx_path();
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
