@@ -926,6 +926,7 @@ module tb;
   `include "tests/gate_swap.sv"
   `include "rx_env.sv"
   `include "tests/rx_path.sv"
+  `include "tests/malformed.sv"
 
   initial begin
     build_environment();
@@ -942,6 +943,7 @@ module tb;
       "reset_traffic": test_reset_traffic();
       "gate_swap": test_gate_swap();
       "rx_path": test_rx_path();
+      "malformed": test_malformed();
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();

@@ -1,0 +1,115 @@
+// Malformed containers from the ingress cases
+
+function automatic bit rx_same_bytes(byte unsigned a[$], byte unsigned b[$]);
+  if (a.size() != b.size()) return 1'b0;
+  foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
+task automatic test_malformed();
+  string names[$];
+  ingress_case cases[$];
+  int streams[$];
+  int expected_drops[int][int];
+  int case_stream[string];
+  int next_channel = 0;
+  longint start_ns;
+  int fd;
+  string line;
+  $display("malformed: every ingress case of dv/tests/cases, discarded containers between good ones");
+  rx_bring_up(5.0e6, 10.0e6);
+
+  // Read the case list
+  fd = $fopen("dv/tests/cases/index.txt", "r");
+  if (fd == 0) begin
+    error("malformed: cannot open dv/tests/cases/index.txt");
+    return;
+  end
+  while ($fgets(line, fd) > 0) begin
+    string name;
+    if (line.len() == 0 || line[0] == "#") continue;
+    if ($sscanf(line, "%s", name) == 1) names.push_back(name);
+  end
+  $fclose(fd);
+
+  // One stream per case on both ports, each on its own channel. Case i is driven at start_ns + 60 us x i and
+  // its first container launches 100 us later.
+  start_ns = rx_linear + 200000;
+  foreach (names[i]) begin
+    ingress_case loaded = new();
+    if (!loaded.load("dv/tests/cases", names[i])) begin
+      error($sformatf("malformed: case %s does not load", names[i]));
+      continue;
+    end
+    cases.push_back(loaded);
+    for (int f = 0; f < loaded.frames.size(); f++) begin
+      case_frame frame = loaded.frames[f];
+      if (frame.kind != "container") continue;
+      if (!case_stream.exists(names[i])) begin
+        int stream = frame.handle;
+        bit [31:0] latency = 32'(start_ns + 60000 * i + 100000) - 32'(frame.container_time);
+        case_stream[names[i]] = stream;
+        streams.push_back(stream);
+        for (int p = 0; p < PORTS; p++) begin
+          rx_identify(p, frame.destination, 12'(frame.vid), stream);
+          rx_set_filter(p, stream, rx_open_filter());
+        end
+        rx_set_frer(stream, 1'b1, 8, 0);
+        rx_set_map(stream, 6'(1 << next_channel), latency);
+        $display("malformed: case %s is stream %0d on channel %0d", names[i], stream, next_channel);
+        next_channel = (next_channel + 1) % CHANNELS;
+      end
+      if (frame.verdict == "drop") expected_drops[case_stream[names[i]]][frame.reason]++;
+    end
+  end
+  table_commit();
+
+  // Drive each case on its own port and interface, one case at a time
+  foreach (cases[i]) begin
+    eth_frame driven[$];
+    int port = i % PORTS;
+    wait_until_ns(start_ns + 60000 * i);
+    $display("malformed: case %s (%s) on port %0d, %0d frames", cases[i].name, cases[i].description, port,
+             cases[i].frames.size());
+    u_eth.port[port].drive_case(cases[i], driven);
+  end
+  wait_ns(60000);
+
+  // The generator's verdicts agree with the model's
+  foreach (streams[i]) begin
+    int stream = streams[i];
+    for (int reason = DROP_BAD_VERSION; reason <= DROP_TRUNCATED; reason++) begin
+      int want = expected_drops[stream].exists(reason) ? expected_drops[stream][reason] : 0;
+      if (rx.counters.get(kgw_rx_pkg::SET_STREAM, stream, reason) != want) begin
+        error($sformatf("malformed: model counts %0d drops of reason %0d on stream %0d, the case file %0d", 
+                        rx.counters.get(kgw_rx_pkg::SET_STREAM, stream, reason), reason, stream, want));
+      end
+    end
+  end
+  foreach (cases[i]) begin
+    kgw_rx_pkg::rx_tx_entry copies[$];
+    int at = 0;
+    if (!case_stream.exists(cases[i].name)) continue;
+    copies = rx.unpacked[case_stream[cases[i].name]];
+    for (int f = 0; f < cases[i].frames.size(); f++) begin
+      case_frame frame = cases[i].frames[f];
+      for (int r = 0; r < frame.records.size(); r++) begin
+        case_record record = frame.records[r];
+        if (at >= copies.size()) begin
+          error($sformatf("malformed: case %s record of id 0x%0h was not unpacked by the model", cases[i].name, record.id));
+        end else if (copies[at].id != record.id || copies[at].ide != record.ide || copies[at].fdf != record.fdf
+                     || copies[at].brs != record.brs || copies[at].esi != record.esi || copies[at].dlc != record.dlc
+                     || !rx_same_bytes(copies[at].data, record.data)) begin
+          error($sformatf("malformed: case %s record %0d is %s in the model, id 0x%0h dlc %0d in the case file",
+                          cases[i].name, at, copies[at].describe(), record.id, record.dlc));
+        end
+        at++;
+      end
+    end
+    if (at != copies.size()) error($sformatf("malformed: case %s has %0d records, the model unpacked %0d", cases[i].name,
+                                             at, copies.size()));
+  end
+  $display("malformed: the case files and the model agree on every verdict and record");
+
+  rx_wrap_up(streams, 3_000_000);
+endtask
