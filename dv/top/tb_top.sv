@@ -927,6 +927,7 @@ module tb;
   `include "rx_env.sv"
   `include "tests/rx_path.sv"
   `include "tests/malformed.sv"
+  `include "tests/frer_links.sv"
 
   initial begin
     build_environment();
@@ -944,6 +945,7 @@ module tb;
       "gate_swap": test_gate_swap();
       "rx_path": test_rx_path();
       "malformed": test_malformed();
+      "frer_links": test_frer_links();
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
