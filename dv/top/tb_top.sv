@@ -928,6 +928,7 @@ module tb;
   `include "tests/rx_path.sv"
   `include "tests/malformed.sv"
   `include "tests/frer_links.sv"
+  `include "tests/frer_drop_order.sv"
 
   initial begin
     build_environment();
@@ -946,6 +947,7 @@ module tb;
       "rx_path": test_rx_path();
       "malformed": test_malformed();
       "frer_links": test_frer_links();
+      "frer_drop_order": test_frer_drop_order();
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
