@@ -929,6 +929,7 @@ module tb;
   `include "tests/malformed.sv"
   `include "tests/frer_links.sv"
   `include "tests/frer_drop_order.sv"
+  `include "tests/can_egress_order.sv"
 
   initial begin
     build_environment();
@@ -948,6 +949,7 @@ module tb;
       "malformed": test_malformed();
       "frer_links": test_frer_links();
       "frer_drop_order": test_frer_drop_order();
+      "can_egress_order": test_can_egress_order();
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
