@@ -930,6 +930,7 @@ module tb;
   `include "tests/frer_links.sv"
   `include "tests/frer_drop_order.sv"
   `include "tests/can_egress_order.sv"
+  `include "tests/time_step.sv"
 
   initial begin
     build_environment();
@@ -950,6 +951,7 @@ module tb;
       "frer_links": test_frer_links();
       "frer_drop_order": test_frer_drop_order();
       "can_egress_order": test_can_egress_order();
+      "time_step": test_time_step();
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
