@@ -931,6 +931,7 @@ module tb;
   `include "tests/frer_drop_order.sv"
   `include "tests/can_egress_order.sv"
   `include "tests/time_step.sv"
+  `include "tests/rx_reset.sv"
 
   initial begin
     build_environment();
@@ -952,6 +953,7 @@ module tb;
       "frer_drop_order": test_frer_drop_order();
       "can_egress_order": test_can_egress_order();
       "time_step": test_time_step();
+      "rx_reset": test_rx_reset();
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
