@@ -64,28 +64,33 @@ task automatic test_malformed();
   end
   table_commit();
 
-  // Drive each case on its own port and interface, one case at a time
+  // Drive each case on its own port and interface, one case at a time. A frame of another kind can hit a
+  // case's stream too (an R-TAG over another EtherType), so the model's drops are taken per case window.
   foreach (cases[i]) begin
     eth_frame driven[$];
     int port = i % PORTS;
+    int stream = case_stream.exists(cases[i].name) ? case_stream[cases[i].name] : -1;
+    longint count_before[int];
     wait_until_ns(start_ns + 60000 * i);
+    if (stream >= 0) for (int reason = DROP_BAD_VERSION; reason <= DROP_TRUNCATED; reason++) begin
+      count_before[reason] = rx.counters.get(kgw_rx_pkg::SET_STREAM, stream, reason);
+    end
     $display("malformed: case %s (%s) on port %0d, %0d frames", cases[i].name, cases[i].description, port,
              cases[i].frames.size());
     u_eth.port[port].drive_case(cases[i], driven);
-  end
-  wait_ns(60000);
+    wait_ns(55000);
 
-  // The generator's verdicts agree with the model's
-  foreach (streams[i]) begin
-    int stream = streams[i];
-    for (int reason = DROP_BAD_VERSION; reason <= DROP_TRUNCATED; reason++) begin
+    // The generator's verdicts agree with the model's
+    if (stream >= 0) for (int reason = DROP_BAD_VERSION; reason <= DROP_TRUNCATED; reason++) begin
       int want = expected_drops[stream].exists(reason) ? expected_drops[stream][reason] : 0;
-      if (rx.counters.get(kgw_rx_pkg::SET_STREAM, stream, reason) != want) begin
-        error($sformatf("malformed: model counts %0d drops of reason %0d on stream %0d, the case file %0d", 
-                        rx.counters.get(kgw_rx_pkg::SET_STREAM, stream, reason), reason, stream, want));
+      longint got = rx.counters.get(kgw_rx_pkg::SET_STREAM, stream, reason) - count_before[reason];
+      if (got != want) begin
+        error($sformatf("malformed: model counts %0d drops of reason %0d on stream %0d, the case file %0d", got,
+                        reason, stream, want));
       end
     end
   end
+  wait_ns(5000);
   foreach (cases[i]) begin
     kgw_rx_pkg::rx_tx_entry copies[$];
     int at = 0;
@@ -109,7 +114,7 @@ task automatic test_malformed();
     if (at != copies.size()) error($sformatf("malformed: case %s has %0d records, the model unpacked %0d", cases[i].name,
                                              at, copies.size()));
   end
-  $display("malformed: the case files and the model agree on every verdict and record");
+  $display("malformed: model verdicts and unpacked records compared with the case files");
 
   rx_wrap_up(streams, 3_000_000);
 endtask
