@@ -938,6 +938,14 @@ module tb;
   `include "tests/slots_512.sv"
   `include "tests/replicated_once.sv"
   `include "tests/reservation_change.sv"
+  `include "rx_env.sv"
+  `include "tests/rx_path.sv"
+  `include "tests/malformed.sv"
+  `include "tests/frer_links.sv"
+  `include "tests/frer_drop_order.sv"
+  `include "tests/can_egress_order.sv"
+  `include "tests/time_step.sv"
+  `include "tests/rx_reset.sv"
 
   initial begin
     build_environment();
@@ -972,9 +980,13 @@ module tb;
       "slots_512": test_slots_512();
       "replicated_once": test_replicated_once();
       "reservation_change": test_reservation_change();
-      "rx_path", "frer_links", "malformed", "can_egress_order", "time_step": begin
-        error($sformatf("test %s is not written yet", test_name));
-      end
+      "rx_path": test_rx_path();
+      "malformed": test_malformed();
+      "frer_links": test_frer_links();
+      "frer_drop_order": test_frer_drop_order();
+      "can_egress_order": test_can_egress_order();
+      "time_step": test_time_step();
+      "rx_reset": test_rx_reset();
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
