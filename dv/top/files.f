@@ -7,5 +7,6 @@ dv/top/can_bus.sv
 dv/top/mac_link.sv
 dv/top/host_bfm.sv
 dv/top/ref_model.sv
+dv/top/ref_host.sv
 dv/top/scoreboard.sv
 dv/top/tb_top.sv

@@ -924,6 +924,13 @@ module tb;
   `include "tests/isolation.sv"
   `include "tests/reset_traffic.sv"
   `include "tests/gate_swap.sv"
+  `include "host_env.sv"
+  `include "tests/host_bulk.sv"
+  `include "tests/packing_bulk.sv"
+  `include "tests/host_rx.sv"
+  `include "tests/ptp_timestamps.sv"
+  `include "tests/host_stall.sv"
+  `include "tests/host_reset.sv"
 
   initial begin
     build_environment();
@@ -939,6 +946,12 @@ module tb;
       "isolation": test_isolation();
       "reset_traffic": test_reset_traffic();
       "gate_swap": test_gate_swap();
+      "host_bulk": test_host_bulk();
+      "packing_bulk": test_packing_bulk();
+      "host_rx": test_host_rx();
+      "ptp_timestamps": test_ptp_timestamps();
+      "host_stall": test_host_stall();
+      "host_reset": test_host_reset();
       "rx_path", "frer_links", "malformed", "can_egress_order", "time_step": begin
         error($sformatf("test %s is not written yet", test_name));
       end
