@@ -53,9 +53,11 @@
       end
       host_previous_ns = -1;
     end else begin
+      longint now_ns;
+
       // Extend time_ns with a signed difference, because a step can move the time backward
-      longint now_ns = (host_previous_ns < 0) ? longint'(time_ns)
-                       : host_previous_ns + longint'(int'(time_ns - host_previous_ns[31:0]));
+      now_ns = (host_previous_ns < 0) ? longint'(time_ns)
+               : host_previous_ns + longint'(int'(time_ns - host_previous_ns[31:0]));
       if (host_previous_ns >= 0 && (now_ns - host_previous_ns > 100 || now_ns < host_previous_ns)) begin
         host_step_clocks.push_back(time_track.clock);
       end
@@ -63,9 +65,12 @@
       host_now_ns = now_ns;
       for (int p = 0; p < PORTS; p++) begin
         for (int lane = 0; lane < 2; lane++) begin
-          logic valid = lane ? eth_tx_preempt_tvalid[p] : eth_tx_express_tvalid[p];
-          logic ready = lane ? eth_tx_preempt_tready[p] : eth_tx_express_tready[p];
-          logic last = lane ? eth_tx_preempt_tlast[p] : eth_tx_express_tlast[p];
+          logic valid;
+          logic ready;
+          logic last;
+          valid = lane ? eth_tx_preempt_tvalid[p] : eth_tx_express_tvalid[p];
+          ready = lane ? eth_tx_preempt_tready[p] : eth_tx_express_tready[p];
+          last = lane ? eth_tx_preempt_tlast[p] : eth_tx_express_tlast[p];
           if (valid === 1'b1 && ready === 1'b1) begin
             host_tx_last_take = time_track.clock;
             if (!host_tx_open[p][lane]) begin
@@ -92,9 +97,12 @@
       end
       for (int p = 0; p < PORTS; p++) begin
         for (int lane = 0; lane < 2; lane++) begin
-          logic valid = lane ? eth_rx_preempt_tvalid[p] : eth_rx_express_tvalid[p];
-          logic ready = lane ? eth_rx_preempt_tready[p] : eth_rx_express_tready[p];
-          logic last = lane ? eth_rx_preempt_tlast[p] : eth_rx_express_tlast[p];
+          logic valid;
+          logic ready;
+          logic last;
+          valid = lane ? eth_rx_preempt_tvalid[p] : eth_rx_express_tvalid[p];
+          ready = lane ? eth_rx_preempt_tready[p] : eth_rx_express_tready[p];
+          last = lane ? eth_rx_preempt_tlast[p] : eth_rx_express_tlast[p];
           if (valid === 1'b1 && ready === 1'b1) begin
             if (!host_rx_open[p][lane]) begin
               host_rx_first_ns[p][lane].push_back(host_now_ns);
