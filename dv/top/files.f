@@ -8,5 +8,6 @@ dv/top/mac_link.sv
 dv/top/host_bfm.sv
 dv/top/ref_model.sv
 dv/top/rx_model.sv
+dv/top/ref_host.sv
 dv/top/scoreboard.sv
 dv/top/tb_top.sv

@@ -946,6 +946,13 @@ module tb;
   `include "tests/can_egress_order.sv"
   `include "tests/time_step.sv"
   `include "tests/rx_reset.sv"
+  `include "host_env.sv"
+  `include "tests/host_bulk.sv"
+  `include "tests/packing_bulk.sv"
+  `include "tests/host_rx.sv"
+  `include "tests/ptp_timestamps.sv"
+  `include "tests/host_stall.sv"
+  `include "tests/host_reset.sv"
 
   initial begin
     build_environment();
@@ -987,6 +994,15 @@ module tb;
       "can_egress_order": test_can_egress_order();
       "time_step": test_time_step();
       "rx_reset": test_rx_reset();
+      "host_bulk": test_host_bulk();
+      "packing_bulk": test_packing_bulk();
+      "host_rx": test_host_rx();
+      "ptp_timestamps": test_ptp_timestamps();
+      "host_stall": test_host_stall();
+      "host_reset": test_host_reset();
+      "rx_path", "frer_links", "malformed", "can_egress_order", "time_step": begin
+        error($sformatf("test %s is not written yet", test_name));
+      end
       default: error($sformatf("no test named %s", test_name));
     endcase
     finish();
