@@ -1,6 +1,5 @@
 // Host port checks
 
-  localparam bit [15:0] WINDOW_ETH_INGRESS[PORTS] = '{16'h8000, 16'h9000};
   localparam bit [15:0] WINDOW_HOST = 16'hD000;
   localparam int HOST_STATUS = 'h0;
   localparam int HOST_INGRESS_LATENCY[PORTS] = '{'h1, 'h2};

@@ -2,12 +2,10 @@
 
 localparam bit [15:0] WINDOW_ETH_INGRESS[PORTS] = '{16'h8000, 16'h9000};
 localparam bit [15:0] WINDOW_UNPACKER = 16'hA000;
-localparam bit [15:0] WINDOW_CAN_EGRESS = 16'hB000;
 localparam int TABLE_STREAM_ID[PORTS] = '{9, 10};
 localparam int TABLE_STREAM_FILTER[PORTS] = '{11, 12};
 localparam int TABLE_METER[PORTS] = '{13, 14};
 localparam int TABLE_RX_MAP = 15;
-localparam int BUFFER_FREE_CELLS = 'h001;
 localparam int BUFFER_ALPHA_SHIFT = 'h004;
 localparam int UNPACKER_CONTAINERS = 'h001;
 localparam int UNPACKER_DISCARDED = 'h002;

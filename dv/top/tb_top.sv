@@ -954,58 +954,74 @@ module tb;
   `include "tests/host_stall.sv"
   `include "tests/host_reset.sv"
 
+  // Each test runs in an initial block of its own, so the simulator compiles each as its own function
+  bit environment_ready;
+  bit test_started;
+
   initial begin
     build_environment();
     $display("tb: test %s, seed %0d", test_name, seed);
-    case (test_name)
-      "model_check": test_model_check();
-      "smoke": test_smoke();
-      "first_calendar": test_first_calendar();
-      "replication": test_replication();
-      "slot_lead": test_slot_lead();
-      "packing": test_packing();
-      "shared_window": test_shared_window();
-      "isolation": test_isolation();
-      "reset_traffic": test_reset_traffic();
-      "gate_swap": test_gate_swap();
-      "hold_advance": test_hold_advance();
-      "swap_phases": test_swap_phases();
-      "swap_close": test_swap_close();
-      "time_backward": test_time_backward();
-      "time_forward": test_time_forward();
-      "live_change": test_live_change();
-      "oversize": test_oversize();
-      "preempt_bulk": test_preempt_bulk();
-      "swap_held": test_swap_held();
-      "dwrr_shares": test_dwrr_shares();
-      "local_forward": test_local_forward();
-      "egress_store_full": test_egress_store_full();
-      "babble_forward": test_babble_forward();
-      "aging": test_aging();
-      "drr_shares": test_drr_shares();
-      "queue_race": test_queue_race();
-      "slots_512": test_slots_512();
-      "replicated_once": test_replicated_once();
-      "reservation_change": test_reservation_change();
-      "rx_path": test_rx_path();
-      "malformed": test_malformed();
-      "frer_links": test_frer_links();
-      "frer_drop_order": test_frer_drop_order();
-      "can_egress_order": test_can_egress_order();
-      "time_step": test_time_step();
-      "rx_reset": test_rx_reset();
-      "host_bulk": test_host_bulk();
-      "packing_bulk": test_packing_bulk();
-      "host_rx": test_host_rx();
-      "ptp_timestamps": test_ptp_timestamps();
-      "host_stall": test_host_stall();
-      "host_reset": test_host_reset();
-      "rx_path", "frer_links", "malformed", "can_egress_order", "time_step": begin
-        error($sformatf("test %s is not written yet", test_name));
-      end
-      default: error($sformatf("no test named %s", test_name));
-    endcase
-    finish();
+    environment_ready = 1'b1;
+    #1;
+    if (!test_started) begin
+      error($sformatf("no test named %s", test_name));
+      finish();
+    end
   end
+
+`define KGW_TEST(NAME) \
+  initial begin \
+    wait (environment_ready); \
+    if (test_name == `"NAME`") begin \
+      test_started = 1'b1; \
+      test_``NAME(); \
+      finish(); \
+    end \
+  end
+
+  `KGW_TEST(model_check)
+  `KGW_TEST(smoke)
+  `KGW_TEST(first_calendar)
+  `KGW_TEST(replication)
+  `KGW_TEST(slot_lead)
+  `KGW_TEST(packing)
+  `KGW_TEST(shared_window)
+  `KGW_TEST(isolation)
+  `KGW_TEST(reset_traffic)
+  `KGW_TEST(gate_swap)
+  `KGW_TEST(hold_advance)
+  `KGW_TEST(swap_phases)
+  `KGW_TEST(swap_close)
+  `KGW_TEST(time_backward)
+  `KGW_TEST(time_forward)
+  `KGW_TEST(live_change)
+  `KGW_TEST(oversize)
+  `KGW_TEST(preempt_bulk)
+  `KGW_TEST(swap_held)
+  `KGW_TEST(dwrr_shares)
+  `KGW_TEST(local_forward)
+  `KGW_TEST(egress_store_full)
+  `KGW_TEST(babble_forward)
+  `KGW_TEST(aging)
+  `KGW_TEST(drr_shares)
+  `KGW_TEST(queue_race)
+  `KGW_TEST(slots_512)
+  `KGW_TEST(replicated_once)
+  `KGW_TEST(reservation_change)
+  `KGW_TEST(rx_path)
+  `KGW_TEST(malformed)
+  `KGW_TEST(frer_links)
+  `KGW_TEST(frer_drop_order)
+  `KGW_TEST(can_egress_order)
+  `KGW_TEST(time_step)
+  `KGW_TEST(rx_reset)
+  `KGW_TEST(host_bulk)
+  `KGW_TEST(packing_bulk)
+  `KGW_TEST(host_rx)
+  `KGW_TEST(ptp_timestamps)
+  `KGW_TEST(host_stall)
+  `KGW_TEST(host_reset)
+
+`undef KGW_TEST
 
 endmodule

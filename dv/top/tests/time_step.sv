@@ -1,12 +1,5 @@
 // Late launch times and a forward time step under redundant traffic
 
-localparam int TIME_STEP_TARGET_LOW = 'h10;
-localparam int TIME_STEP_TARGET_HIGH = 'h11;
-localparam int TIME_STEP_SECONDS = 'h12;
-localparam int TIME_STEP_NANOS = 'h13;
-localparam int TIME_COMMAND = 'h18;
-localparam int TIME_STATUS = 'h19;
-localparam bit [31:0] TIME_COMMAND_ARM = 32'h2;
 
 task automatic test_time_step();
   int streams[$] = '{90, 91};
@@ -37,11 +30,11 @@ task automatic test_time_step();
   // Duplicate pairs every 10 us on both streams, port B 3 us behind port A; the step lands between two pairs
   start_ns = rx_linear + 20000;
   target = start_ns + 10 * 10000 + 7000;
-  reg_write(WINDOW_TIME, TIME_STEP_TARGET_LOW, target[31:0]);
-  reg_write(WINDOW_TIME, TIME_STEP_TARGET_HIGH, target[63:32]);
-  reg_write(WINDOW_TIME, TIME_STEP_SECONDS, 32'(step_ns / 1_000_000_000));
-  reg_write(WINDOW_TIME, TIME_STEP_NANOS, 32'(step_ns % 1_000_000_000));
-  reg_write(WINDOW_TIME, TIME_COMMAND, TIME_COMMAND_ARM);
+  reg_write(WINDOW_TIME, TIME_STEP_TARGET_LOW / 4, target[31:0]);
+  reg_write(WINDOW_TIME, TIME_STEP_TARGET_HIGH / 4, target[63:32]);
+  reg_write(WINDOW_TIME, TIME_STEP_SECONDS / 4, 32'(step_ns / 1_000_000_000));
+  reg_write(WINDOW_TIME, TIME_STEP_NANOS / 4, 32'(step_ns % 1_000_000_000));
+  reg_write(WINDOW_TIME, TIME_COMMAND / 4, TIME_COMMAND_ARM);
   for (int k = 0; k < 30; k++) begin
     int s = k % 2;
     ref_frame records[$];
@@ -55,7 +48,7 @@ task automatic test_time_step();
     rx_send(1, container.bytes);
     if (k == 10) begin
       wait_until_ns(target + step_ns + 1000);
-      reg_read(WINDOW_TIME, TIME_STATUS, status);
+      reg_read(WINDOW_TIME, TIME_STATUS / 4, status);
       if (!status[3]) error("time_step: the armed step was not applied");
       $display("time_step: step applied, time now %0d ns", rx_linear);
     end
