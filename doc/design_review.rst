@@ -23,7 +23,7 @@ that none does yet.
      - High
      - A stream is listed only in the calendar of the lowest port in its
        port mask, and both ports share cycle time and base time.
-     - ``packer/replicated``, top ``replication``
+     - ``packer/replicated``, top ``replication`` and ``replicated_once``
    * - 2
      - A slot at offset 0 with a 3 us lead fires a lead late, because the
        packer hears of cycle starts only as they happen.
@@ -36,14 +36,14 @@ that none does yet.
        a frame or pack it twice.
      - High
      - One queue-state pipeline with forwarding serves both.
-     - ``packer/enqueue_race``
+     - ``packer/enqueue_race``, top ``queue_race``
    * - 4
      - FRER marks a number as seen for a copy that a later check drops, so
        the good copy from the other port is discarded.
      - High
      - The recovery request is sent only for a frame that passed every
        other check, and the verdict waits for the reply.
-     - Not yet covered (Ethernet ingress is not built)
+     - Top ``frer_drop_order``
    * - 5
      - A host-bound packet stalled on credit keeps a container waiting at
        the same source.
@@ -51,7 +51,7 @@ that none does yet.
      - One pending list per virtual channel at each producer, scheduled
        first, and a full best-effort list drops with "congested".
      - ``cell_fabric/be_stall``, ``can_ingress/congested``, ``eth_ingress/host_stall`` and
-       ``host_port/out_stall``. The top-level case with a stalled host is not written yet.
+       ``host_port/out_stall``. The top-level test ``host_stall`` fails (known issue).
    * - 6
      - The head flit carries too little for the sink to queue a frame, so
        each dequeue or insert needs a dependent cell read, and local
@@ -66,7 +66,7 @@ that none does yet.
      - High
      - While a swap is armed the lookaheads end the current entry at the
        adjusted base time and continue at the new bank's entry 0.
-     - ``egress_sched/swap_close``
+     - ``egress_sched/swap_close``, top ``swap_close``
    * - 8
      - A base time in the past is rounded to a boundary within the lead,
        so the calendar swap is already past and early slots are lost.
@@ -74,7 +74,7 @@ that none does yet.
      - The base time is adjusted to the first boundary at or after the
        arming's end plus the lead plus a stated margin, and the same time
        goes to the gate list and the calendar.
-     - ``egress_sched/past_base``
+     - ``egress_sched/past_base``, top ``swap_phases``
    * - 9
      - A walker or a register clear reads state outside the update pipeline
        and writes back a stale value.
@@ -88,20 +88,20 @@ that none does yet.
      - High
      - Every receive input resynchronizes on a frame boundary, and CAN
        transmit handovers carry a tag that is checked.
-     - ``can_ingress/reset_resync``, ``can_egress/stale_after_reset``, ``egress_sched/reset_mid_frame``, top ``reset_traffic`` (the Ethernet receive inputs are not built)
+     - ``can_ingress/reset_resync``, ``can_egress/stale_after_reset``, ``egress_sched/reset_mid_frame``, top ``reset_traffic`` and ``rx_reset``; the top-level host test ``host_reset`` has not passed yet
    * - 11
      - A lowered reservation returns reserved cells to the shared pool,
        which then over-counts.
      - High
      - Each cell records its class, a free returns it to that class, and the
        pool counts free cells less unused reservations.
-     - ``buf_mgr/reservation_change``
+     - ``buf_mgr/reservation_change``, top ``reservation_change``
    * - 12
      - 512 slots do not fit a 125 us cycle on the wire.
      - High
      - Slot count is bounded by wire time as well as by 512 entries, and
        the eight-clock rule is defined for a shared window.
-     - ``egress_sched/eight_clock``, top ``shared_window``
+     - ``egress_sched/eight_clock``, top ``shared_window`` and ``slots_512``
    * - 13
      - Building a container walks the link RAM and takes longer than the
        lead.
@@ -114,14 +114,14 @@ that none does yet.
      - High
      - Latency is measured from the controller's handover, and the packing
        lead in the bound includes the worst-case intake time.
-     - Top ``isolation``, which fails (known issue)
+     - Top ``isolation``
    * - 15
      - One container carries more frames for a channel than its 32-entry
        transmit queue holds.
      - Medium
      - A per-channel backlog in the buffer feeds the sorted queue in
        arrival order.
-     - ``can_egress/same_id_order``
+     - ``can_egress/same_id_order``, top ``egress_store_full`` (64 frames; a container with more for one channel drops the rest, a known issue)
    * - 16
      - The stated test runs need hours of simulation.
      - Medium
@@ -134,21 +134,21 @@ that none does yet.
      - High
      - One local-forwarding account per destination channel, and a cap on
        each channel's transmit backlog.
-     - ``can_egress/backlog_cap``; no test yet of a babbling bus against local forwarding
+     - ``can_egress/backlog_cap``, top ``local_forward``; the top-level babble test ``babble_forward`` fails (known issue)
    * - 18
      - A frame longer than its class's gate window never starts and blocks
        the class.
      - High
      - A maximum frame length per traffic class, checked at enqueue and at
        the queue head after a gate-list swap.
-     - ``egress_sched/oversize``
+     - ``egress_sched/oversize``, top ``oversize`` (by maximum length; a frame within it but longer than every window still blocks its class, a known issue)
    * - 19
      - A forward time step makes FRER reset a stream and accept a duplicate,
        and makes fresh CAN records look expired.
      - High
      - Timeouts, refills and ages use a free-running count that is never
        stepped.
-     - ``packer/aging_expiry`` and ``frer/wrap_outage`` measure on the never-stepped count; no test yet applies a forward step during traffic
+     - ``packer/aging_expiry`` and ``frer/wrap_outage`` measure on the never-stepped count; top ``time_forward`` and ``time_step`` apply a forward step during traffic
    * - 20
      - A container built a lead early leaves in the previous window of its
        class.
@@ -168,4 +168,4 @@ that none does yet.
      - High
      - After a step longer than one cycle the cycle position is recomputed
        and the gate list, the calendar and queued launch times follow.
-     - ``egress_sched/step_large``, ``packer/restart``, ``can_egress/step_shift``
+     - ``egress_sched/step_large``, ``packer/restart``, ``can_egress/step_shift``, top ``time_backward``

@@ -3,10 +3,10 @@
 int host_bulk_sent[PORTS];
 byte unsigned host_bulk_frames[PORTS][$][$];
 
-// Message that carries one Ethernet frame from the host to a port and class. The header of host messages is
-// given by the host port chapter, which the block does not have yet, so no message can be built.
+// Message that carries one Ethernet frame from the host to a port and class. It does not build the header of
+// the host port chapter yet, so every test that sends host frames through it fails.
 function automatic bit host_frame_message(int port, int tc, byte unsigned frame[$], ref byte unsigned message[$]);
-  error($sformatf("host port: no message format for a frame to port %0d class %0d, the host port is not built",
+  error($sformatf("host message for a frame to port %0d class %0d: the builder is not written yet",
                   port, tc));
   return 1'b0;
 endfunction
