@@ -101,9 +101,10 @@ module kgw_can_ingress_policer
   logic [SCALED_BURST_W-1:0] s6_burst_scaled;
   logic [SCALED_COST_W-1:0] s6_cost_scaled;
   logic [TOKEN_W-1:0] s7_gain;
+  logic s7_gain_over;
   logic [TOKEN_W-1:0] s7_cap;
-  logic [SUM_W-1:0] s7_negative_cap;
-  logic [SUM_W-1:0] s7_negative_cost;
+  logic [SUM_W-1:0] s7_gain_less_cap;
+  logic [SUM_W-1:0] s7_gain_less_cost;
   logic [SUM_W-1:0] s7_cap_minus_cost;
   logic [HISTORY:0] s7_forward_hit;
   update_t s8_update;
@@ -124,6 +125,8 @@ module kgw_can_ingress_policer
 
   // Sixth stage
   logic [GAIN_W-1:0] s6_gain_full;
+  logic [SUM_W-1:0] s6_gain_less_cap;
+  logic [SUM_W-1:0] s6_gain_less_cost;
   logic [TOKEN_W-1:0] s6_cap;
   logic [TOKEN_W-1:0] s6_cost;
   logic [HISTORY:0] s6_forward_hit;
@@ -322,13 +325,28 @@ module kgw_can_ingress_policer
     s6_cost_scaled <= cost_thousands(s5_bytes);
   end
 
-  // Gain saturates just under 2^42, above every cap, so the result is exact
+  // Only the gain's lower 42 bits are added, because any gain of 2^42 or more is above every cap
   assign s6_gain_full = GAIN_W'(s6_product_low_low)
                         + (GAIN_W'(s6_product_low_high) << RATE_LOW_W)
                         + (GAIN_W'(s6_product_high_low) << ELAPSED_LOW_W)
                         + (GAIN_W'(s6_product_high_high) << (ELAPSED_LOW_W + RATE_LOW_W));
   assign s6_cap = {s6_burst_scaled, 16'd0};
   assign s6_cost = {{(TOKEN_W - SCALED_COST_W - 16) {1'b0}}, s6_cost_scaled, 16'd0};
+
+  // Subtract the cap and the cost from the gain here, each in its own sum of the products, so
+  // that the seventh stage adds only two operands in its loop through the forwarded tokens.
+  // These differences are exact whenever the gain is below 2^42, and a larger gain fills the
+  // bucket without them.
+  assign s6_gain_less_cap = SUM_W'(s6_product_low_low)
+                            + (SUM_W'(s6_product_low_high) << RATE_LOW_W)
+                            + (SUM_W'(s6_product_high_low) << ELAPSED_LOW_W)
+                            + (SUM_W'(s6_product_high_high) << (ELAPSED_LOW_W + RATE_LOW_W))
+                            - SUM_W'(s6_cap);
+  assign s6_gain_less_cost = SUM_W'(s6_product_low_low)
+                             + (SUM_W'(s6_product_low_high) << RATE_LOW_W)
+                             + (SUM_W'(s6_product_high_low) << ELAPSED_LOW_W)
+                             + (SUM_W'(s6_product_high_high) << (ELAPSED_LOW_W + RATE_LOW_W))
+                             - SUM_W'(s6_cost);
 
   // Match the bucket against the writes the seventh stage will see
   always_comb begin
@@ -371,10 +389,11 @@ module kgw_can_ingress_policer
     s7_unlimited <= s6_unlimited;
     s7_last <= s6_last;
     s7_tokens <= s6_tokens;
-    s7_gain <= (s6_gain_full[GAIN_W-1:TOKEN_W] != '0) ? '1 : s6_gain_full[TOKEN_W-1:0];
+    s7_gain <= s6_gain_full[TOKEN_W-1:0];
+    s7_gain_over <= s6_gain_full[GAIN_W-1:TOKEN_W] != '0;
     s7_cap <= s6_cap;
-    s7_negative_cap <= -SUM_W'(s6_cap);
-    s7_negative_cost <= -SUM_W'(s6_cost);
+    s7_gain_less_cap <= s6_gain_less_cap;
+    s7_gain_less_cost <= s6_gain_less_cost;
     s7_cap_minus_cost <= SUM_W'(s6_cap) - SUM_W'(s6_cost);
     s7_forward_hit <= s6_newest_hit;
   end
@@ -388,12 +407,11 @@ module kgw_can_ingress_policer
     s7_tokens_in = s7_tokens_in | ({TOKEN_W{s7_forward_hit[0]}} & s8_update.value.tokens);
   end
 
-  // Refill to the cap, then take the frame's cost if it fits.
-  // The three sums share their inputs so each stays one carry chain deep.
+  // Refill to the cap, then take the frame's cost if it fits
   assign s7_sum = s7_tokens_in + s7_gain;
-  assign s7_over_cap = SUM_W'(s7_tokens_in) + SUM_W'(s7_gain) + s7_negative_cap;
-  assign s7_after_cost = SUM_W'(s7_tokens_in) + SUM_W'(s7_gain) + s7_negative_cost;
-  assign s7_full = !s7_over_cap[SUM_W-1];
+  assign s7_over_cap = SUM_W'(s7_tokens_in) + s7_gain_less_cap;
+  assign s7_after_cost = SUM_W'(s7_tokens_in) + s7_gain_less_cost;
+  assign s7_full = s7_gain_over || !s7_over_cap[SUM_W-1];
   assign s7_capped = s7_full ? s7_cap : s7_sum;
 
   always_comb begin
