@@ -48,11 +48,34 @@ module kgw_eth_ingress_meter
 
   localparam int unsigned STATE_W = $bits(meter_state_t);
 
+  // Refill arithmetic. Caps and costs are whole bytes, so their lower 16 bits are zero.
+  localparam int unsigned NUM_BUCKETS = 2;
+  localparam int unsigned COMMITTED = 0;
+  localparam int unsigned EXCESS = 1;
+  localparam int unsigned RATE_LOW_W = RATE_W / 2;
+  localparam int unsigned ELAPSED_LOW_W = TIME_W / 2;
+  localparam int unsigned PART_W = RATE_LOW_W + ELAPSED_LOW_W;
+  localparam int unsigned HALF_W = RATE_W + ELAPSED_LOW_W;
+  localparam int unsigned FRACTION_W = TOKEN_FRACTION_W;
+  localparam int unsigned WHOLE_W = TOKEN_W - FRACTION_W;
+  localparam int unsigned DIFFERENCE_W = WHOLE_W + 2;
+
+  // Products of the elapsed time halves by the rate halves
+  typedef struct packed {
+    logic [PART_W-1:0] low_low;
+    logic [PART_W-1:0] low_high;
+    logic [PART_W-1:0] high_low;
+    logic [PART_W-1:0] high_high;
+  } parts_t;
+
   op_t admit;
   op_t stage1;
   op_t stage2;
   op_t stage3;
+  // The cost is used up by the third stage
+  /* verilator lint_off UNUSEDSIGNAL */
   op_t stage4;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic hazard;
   logic walk_due;
   logic walk_admit;
@@ -74,18 +97,26 @@ module kgw_eth_ingress_meter
   time_t stamp3;
   time_t stamp4;
   time_t elapsed2;
-  logic [GAIN_W-1:0] committed_low3;
-  logic [GAIN_W-1:0] committed_high3;
-  logic [GAIN_W-1:0] excess_low3;
-  logic [GAIN_W-1:0] excess_high3;
-  logic [TOKEN_W-1:0] committed_cap3;
-  logic [TOKEN_W-1:0] excess_cap3;
-  logic [TOKEN_W:0] committed_sum4;
-  logic [TOKEN_W:0] excess_sum4;
-  logic [TOKEN_W-1:0] committed_cap4;
-  logic [TOKEN_W-1:0] excess_cap4;
-  logic [TOKEN_W-1:0] committed_level;
-  logic [TOKEN_W-1:0] excess_level;
+
+  logic [RATE_W-1:0] rate2[NUM_BUCKETS];
+  logic [BURST_W-1:0] burst2[NUM_BUCKETS];
+  logic [TOKEN_W-1:0] tokens3[NUM_BUCKETS];
+  logic [TOKEN_W-1:0] tokens4[NUM_BUCKETS];
+  logic [WHOLE_W-1:0] cost_whole3;
+  parts_t parts3[NUM_BUCKETS];
+  logic [WHOLE_W-1:0] cap3[NUM_BUCKETS];
+  logic [WHOLE_W-1:0] cap4[NUM_BUCKETS];
+  logic [HALF_W-1:0] low_product4[NUM_BUCKETS];
+  logic [HALF_W-1:0] high_product4[NUM_BUCKETS];
+  logic [FRACTION_W-1:0] fraction4[NUM_BUCKETS];
+  logic fraction_carry4[NUM_BUCKETS];
+  logic [DIFFERENCE_W-1:0] to_cap4[NUM_BUCKETS];
+  logic [DIFFERENCE_W-1:0] to_cost4[NUM_BUCKETS];
+  logic [DIFFERENCE_W-1:0] cap_less_cost4[NUM_BUCKETS];
+
+  logic [NUM_BUCKETS-1:0] covers;
+  logic [TOKEN_W-1:0] level[NUM_BUCKETS];
+  logic [TOKEN_W-1:0] charged[NUM_BUCKETS];
   color_e color;
 
   // Refuse an index still being computed, the write stage and the last write are forwarded
@@ -213,53 +244,97 @@ module kgw_eth_ingress_meter
     elapsed2 <= time_reached(now, selected.last) ? now - selected.last : '0;
   end
 
-  // Form partial products of the refill
+  // Split the state by bucket
+  assign rate2[COMMITTED] = state2.rates.cir;
+  assign rate2[EXCESS] = state2.rates.eir;
+  assign burst2[COMMITTED] = state2.rates.cbs;
+  assign burst2[EXCESS] = state2.rates.ebs;
+  assign tokens3[COMMITTED] = state3.committed;
+  assign tokens3[EXCESS] = state3.excess;
+  assign tokens4[COMMITTED] = state4.committed;
+  assign tokens4[EXCESS] = state4.excess;
+  assign cost_whole3 = stage3.cost[TOKEN_W-1:FRACTION_W];
+
   always_ff @(posedge clk) begin
     state3 <= state2;
     stamp3 <= stamp2;
-    committed_low3 <= GAIN_W'(state2.rates.cir) * GAIN_W'(elapsed2[15:0]);
-    committed_high3 <= GAIN_W'(state2.rates.cir) * GAIN_W'(elapsed2[31:16]);
-    excess_low3 <= GAIN_W'(state2.rates.eir) * GAIN_W'(elapsed2[15:0]);
-    excess_high3 <= GAIN_W'(state2.rates.eir) * GAIN_W'(elapsed2[31:16]);
-    committed_cap3 <= scale_bytes(state2.rates.cbs);
-    excess_cap3 <= scale_bytes(state2.rates.ebs);
-  end
-
-  // Add the refill before the cap
-  always_ff @(posedge clk) begin
-    logic [GAIN_W:0] committed_gain;
-    logic [GAIN_W:0] excess_gain;
-    committed_gain = (GAIN_W + 1)'(committed_low3) + (GAIN_W + 1)'({committed_high3, 16'd0});
-    excess_gain = (GAIN_W + 1)'(excess_low3) + (GAIN_W + 1)'({excess_high3, 16'd0});
     state4 <= state3;
     stamp4 <= stamp3;
-    committed_cap4 <= committed_cap3;
-    excess_cap4 <= excess_cap3;
-    committed_sum4 <= (committed_gain >= (GAIN_W + 1)'(committed_cap3)) ? (TOKEN_W + 1)'(committed_cap3)
-                    : (TOKEN_W + 1)'(state3.committed) + (TOKEN_W + 1)'(committed_gain);
-    excess_sum4 <= (excess_gain >= (GAIN_W + 1)'(excess_cap3)) ? (TOKEN_W + 1)'(excess_cap3)
-                 : (TOKEN_W + 1)'(state3.excess) + (TOKEN_W + 1)'(excess_gain);
   end
 
-  // Cap, color and charge
+  // The refill is split so that no stage ends in a carry chain longer than a half product. The
+  // third stage forms the partial products, the fourth sums them by elapsed half and takes the
+  // bucket's distances to its cap and to the cost, and the last adds the gain to each of them.
+  for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_bucket
+    logic [WHOLE_W:0] gain_whole;
+    logic gain_over;
+    logic [WHOLE_W-1:0] refill;
+    logic [DIFFERENCE_W-1:0] to_cap;
+    logic [DIFFERENCE_W-1:0] to_cost;
+    logic full;
+
+    // Form the four partial products
+    always_ff @(posedge clk) begin
+      parts3[bucket].low_low <= elapsed2[ELAPSED_LOW_W-1:0] * rate2[bucket][RATE_LOW_W-1:0];
+      parts3[bucket].low_high <= elapsed2[ELAPSED_LOW_W-1:0] * rate2[bucket][RATE_W-1:RATE_LOW_W];
+      parts3[bucket].high_low <= elapsed2[TIME_W-1:ELAPSED_LOW_W] * rate2[bucket][RATE_LOW_W-1:0];
+      parts3[bucket].high_high <= elapsed2[TIME_W-1:ELAPSED_LOW_W] * rate2[bucket][RATE_W-1:RATE_LOW_W];
+      cap3[bucket] <= scale_bytes_whole(burst2[bucket]);
+    end
+
+    // Sum the products of each elapsed half, add the fraction bits, and take the whole-byte
+    // distances to the cap and to the cost
+    always_ff @(posedge clk) begin
+      logic [HALF_W-1:0] low_product;
+      low_product = HALF_W'(parts3[bucket].low_low) + (HALF_W'(parts3[bucket].low_high) << RATE_LOW_W);
+      low_product4[bucket] <= low_product;
+      high_product4[bucket] <= HALF_W'(parts3[bucket].high_low) + (HALF_W'(parts3[bucket].high_high) << RATE_LOW_W);
+      {fraction_carry4[bucket], fraction4[bucket]} <= (FRACTION_W + 1)'(tokens3[bucket][FRACTION_W-1:0])
+                                                      + (FRACTION_W + 1)'(low_product[FRACTION_W-1:0]);
+      to_cap4[bucket] <= DIFFERENCE_W'(tokens3[bucket][TOKEN_W-1:FRACTION_W]) - DIFFERENCE_W'(cap3[bucket]);
+      to_cost4[bucket] <= DIFFERENCE_W'(tokens3[bucket][TOKEN_W-1:FRACTION_W]) - DIFFERENCE_W'(cost_whole3);
+      cap_less_cost4[bucket] <= DIFFERENCE_W'(cap3[bucket]) - DIFFERENCE_W'(cost_whole3);
+      cap4[bucket] <= cap3[bucket];
+    end
+
+    // A gain of 2^42 or more fills any bucket, so only its bits 41:16 are added
+    assign gain_whole = (WHOLE_W + 1)'(low_product4[bucket][HALF_W-1:FRACTION_W])
+                        + (WHOLE_W + 1)'(high_product4[bucket][WHOLE_W-1:0]);
+    assign gain_over = gain_whole[WHOLE_W] || high_product4[bucket][HALF_W-1:WHOLE_W] != '0;
+
+    // Add the gain above the fraction bits, with their carry
+    assign refill = tokens4[bucket][TOKEN_W-1:FRACTION_W] + WHOLE_W'(low_product4[bucket][HALF_W-1:FRACTION_W])
+                    + high_product4[bucket][WHOLE_W-1:0] + WHOLE_W'(fraction_carry4[bucket]);
+    assign to_cap = to_cap4[bucket] + DIFFERENCE_W'(low_product4[bucket][HALF_W-1:FRACTION_W])
+                    + DIFFERENCE_W'(high_product4[bucket][WHOLE_W-1:0]) + DIFFERENCE_W'(fraction_carry4[bucket]);
+    assign to_cost = to_cost4[bucket] + DIFFERENCE_W'(low_product4[bucket][HALF_W-1:FRACTION_W])
+                     + DIFFERENCE_W'(high_product4[bucket][WHOLE_W-1:0]) + DIFFERENCE_W'(fraction_carry4[bucket]);
+
+    // Cap the bucket, and check and take the cost
+    assign full = gain_over || !to_cap[DIFFERENCE_W-1];
+    assign level[bucket] = full ? {cap4[bucket], FRACTION_W'(0)} : {refill, fraction4[bucket]};
+    assign covers[bucket] = full ? !cap_less_cost4[bucket][DIFFERENCE_W-1] : !to_cost[DIFFERENCE_W-1];
+    assign charged[bucket] = full ? {cap_less_cost4[bucket][WHOLE_W-1:0], FRACTION_W'(0)}
+                                  : {to_cost[WHOLE_W-1:0], fraction4[bucket]};
+  end
+
+  // Color and charge
   always_comb begin
-    committed_level = (committed_sum4 > (TOKEN_W + 1)'(committed_cap4)) ? committed_cap4 : committed_sum4[TOKEN_W-1:0];
-    excess_level = (excess_sum4 > (TOKEN_W + 1)'(excess_cap4)) ? excess_cap4 : excess_sum4[TOKEN_W-1:0];
     color = COLOR_RED;
-    if (committed_level >= stage4.cost) begin
+    if (covers[COMMITTED]) begin
       color = COLOR_GREEN;
-    end else if (excess_level >= stage4.cost) begin
+    end else if (covers[EXCESS]) begin
       color = COLOR_YELLOW;
     end
     result_state = state4;
-    result_state.committed = committed_level;
-    result_state.excess = excess_level;
+    result_state.committed = level[COMMITTED];
+    result_state.excess = level[EXCESS];
     result_state.last = stamp4;
     if (stage4.op == METER_OP_FRAME && color == COLOR_GREEN) begin
-      result_state.committed = committed_level - stage4.cost;
+      result_state.committed = charged[COMMITTED];
     end
     if (stage4.op == METER_OP_FRAME && color == COLOR_YELLOW) begin
-      result_state.excess = excess_level - stage4.cost;
+      result_state.excess = charged[EXCESS];
     end
     if (stage4.op == METER_OP_WRITE) begin
       result_state.rates = stage4.written;

@@ -71,7 +71,7 @@ package kgw_eth_ingress_pkg;
   localparam int unsigned RATE_W = 24;
   localparam int unsigned BURST_W = 16;
   localparam int unsigned TOKEN_W = 42;
-  localparam int unsigned GAIN_W = 56;
+  localparam int unsigned TOKEN_FRACTION_W = 16;
   localparam int unsigned METER_CIR_LSB = 0;
   localparam int unsigned METER_CBS_LSB = 32;
   localparam int unsigned METER_EIR_LSB = 64;
@@ -168,11 +168,15 @@ package kgw_eth_ingress_pkg;
     return {4'b0, destination, vid};
   endfunction
 
-  // Tokens for a byte count
+  // Tokens for a byte count, and the same count in units of 2^16 tokens
+  function automatic logic [TOKEN_W-TOKEN_FRACTION_W-1:0] scale_bytes_whole(input logic [BURST_W-1:0] bytes);
+    logic [TOKEN_W-TOKEN_FRACTION_W-1:0] wide;
+    wide = (TOKEN_W - TOKEN_FRACTION_W)'(bytes);
+    return (wide << 10) - (wide << 4) - (wide << 3);
+  endfunction
+
   function automatic logic [TOKEN_W-1:0] scale_bytes(input logic [BURST_W-1:0] bytes);
-    logic [TOKEN_W-1:0] wide;
-    wide = TOKEN_W'(bytes);
-    return ((wide << 10) - (wide << 4) - (wide << 3)) << 16;
+    return {scale_bytes_whole(bytes), TOKEN_FRACTION_W'(0)};
   endfunction
 
 endpackage
