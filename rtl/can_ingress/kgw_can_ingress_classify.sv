@@ -154,7 +154,10 @@ module kgw_can_ingress_classify
       s1_flop_entry[ENTRY_MASK_LSB+:KEY_W] = masked_mask[s1_op.index[MASKED_W-1:0]];
       s1_flop_entry[ENTRY_VALID_BIT] = masked_valid[s1_op.index[MASKED_W-1:0]];
     end else begin
-      s1_flop_entry = action_entry(default_action[s1_op.index[CAN_CH_W-1:0]]);
+      s1_flop_entry = '0;
+      if (s1_op.index[CAN_CH_W-1:0] < CAN_CH_W'(NUM_CAN)) begin
+        s1_flop_entry = action_entry(default_action[s1_op.index[CAN_CH_W-1:0]]);
+      end
     end
   end
 
@@ -258,7 +261,7 @@ module kgw_can_ingress_classify
   assign s3_masked_selected = masked_action[s3_masked_select];
 
   always_comb begin
-    s3_action = default_action[s3_op.channel];
+    s3_action = (s3_op.channel < CAN_CH_W'(NUM_CAN)) ? default_action[s3_op.channel] : '0;
     s3_bucket = DEFAULT_BASE + BUCKET_W'(s3_op.channel);
     s3_rule_valid = 1'b1;
     unique case (s3_op.kind)
@@ -293,7 +296,9 @@ module kgw_can_ingress_classify
             s3_rule_valid = masked_valid[s3_op.index[MASKED_W-1:0]];
           end
           TARGET_DEFAULT: begin
-            s3_action = default_action[s3_op.index[CAN_CH_W-1:0]];
+            if (s3_op.index[CAN_CH_W-1:0] < CAN_CH_W'(NUM_CAN)) begin
+              s3_action = default_action[s3_op.index[CAN_CH_W-1:0]];
+            end
             s3_bucket = DEFAULT_BASE + s3_op.index;
           end
           default: begin

@@ -35,9 +35,12 @@ module kgw_can_ingress_csr
   logic [31:0] read_value;
   logic mapped;
   logic writable;
+  logic [CAN_CH_W-1:0] level_channel;
 
   assign req_ready = rst_n && !resp_valid;
   assign accept = req_valid && req_ready;
+
+  assign level_channel = req_addr[CAN_CH_W-1:0] - CAN_CH_W'(REG_LEVEL_BASE);
 
   // Decode the offset
   always_comb begin
@@ -55,8 +58,10 @@ module kgw_can_ingress_csr
       read_value[14:12] = list_level[VC_BEST_EFFORT];
       read_value[18:16] = report_level;
     end else if (req_addr >= REG_LEVEL_BASE && req_addr < REG_LEVEL_BASE + CSR_ADDR_W'(NUM_CAN)) begin
-      read_value[PAYLOAD_PTR_W-1:0] = payload_level[req_addr[CAN_CH_W-1:0] - CAN_CH_W'(REG_LEVEL_BASE)];
-      read_value[8+:HEADER_COUNT_W] = header_level[req_addr[CAN_CH_W-1:0] - CAN_CH_W'(REG_LEVEL_BASE)];
+      if (level_channel < CAN_CH_W'(NUM_CAN)) begin
+        read_value[PAYLOAD_PTR_W-1:0] = payload_level[level_channel];
+        read_value[8+:HEADER_COUNT_W] = header_level[level_channel];
+      end
     end else begin
       mapped = 1'b0;
     end

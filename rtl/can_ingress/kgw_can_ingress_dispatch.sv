@@ -49,6 +49,7 @@ module kgw_can_ingress_dispatch
   logic walk_go;
   logic [NUM_CAN-1:0] grant;
   logic [CAN_CH_W-1:0] grant_index;
+  intake_frame_t granted_frame;
 
   time_t floor_inputs[FLOOR_INPUTS];
   time_t floor_pairs[4];
@@ -100,6 +101,9 @@ module kgw_can_ingress_dispatch
     end
   end
 
+  // Take the granted frame, keeping the index inside the array
+  assign granted_frame = (grant_index < CAN_CH_W'(NUM_CAN)) ? frame_data[grant_index] : '0;
+
   // Issue one operation per clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,8 +124,8 @@ module kgw_can_ingress_dispatch
       issue_op.target <= TARGET_EXACT;
       issue_op.index <= '0;
       issue_op.channel <= grant_index;
-      issue_op.frame <= frame_data[grant_index];
-      issue_op.op_time <= frame_data[grant_index].intake_time;
+      issue_op.frame <= granted_frame;
+      issue_op.op_time <= granted_frame.intake_time;
     end else begin
       issue_op.kind <= OP_WALK;
       issue_op.target <= walk_target;

@@ -185,7 +185,7 @@ module kgw_can_ingress_writer
 
   // Keep the data bytes, zero the padding of the last word
   always_comb begin
-    capture_word = read_data[current.channel];
+    capture_word = (current.channel < CAN_CH_W'(NUM_CAN)) ? read_data[current.channel] : '0;
     for (int lane = 0; lane < 4; lane++) begin
       if ({1'b0, capture_index, 2'(lane)} >= data_bytes) begin
         capture_word[8*lane+:8] = 8'd0;

@@ -73,6 +73,11 @@ module kgw_fifo #(
     end
   end
 
-  assign out_data = storage[read_ptr];
+  // Guard the read where the pointer has values past the last entry
+  if (DEPTH == (1 << PTR_W)) begin : g_full_range
+    assign out_data = storage[read_ptr];
+  end else begin : g_part_range
+    assign out_data = (read_ptr <= LAST) ? storage[read_ptr] : '0;
+  end
 
 endmodule
