@@ -68,7 +68,7 @@ module kgw_can_ingress_classify
   // Third stage registers
   logic s3_exact_hit;
   action_t s3_exact_action;
-  logic [BUCKET_W-1:0] s3_exact_bucket;
+  logic [BUCKET_W-1:0] s2_bucket;
   logic s3_masked_hit;
   logic [MASKED_W-1:0] s3_masked_index;
   exact_entry_t s3_addressed;
@@ -231,6 +231,25 @@ module kgw_can_ingress_classify
 
   assign s2_addressed = way_rdata[s2_op.index[SLOT_W+:WAY_W]];
 
+  // Choose the bucket a stage early, so that the bucket RAM address and the policer's
+  // forwarding compares start from a register rather than from a mux with a large load
+  always_comb begin
+    if (s2_op.kind == OP_FRAME) begin
+      s2_bucket = DEFAULT_BASE + BUCKET_W'(s2_op.channel);
+      if (s2_exact_hit) begin
+        s2_bucket = {1'b0, s2_hit_way, s2_slot[s2_hit_way]};
+      end else if (s2_masked_hit) begin
+        s2_bucket = MASKED_BASE + BUCKET_W'(s2_masked_index);
+      end
+    end else begin
+      unique case (s2_op.target)
+        TARGET_MASKED: s2_bucket = MASKED_BASE + s2_op.index;
+        TARGET_DEFAULT: s2_bucket = DEFAULT_BASE + s2_op.index;
+        default: s2_bucket = s2_op.index;
+      endcase
+    end
+  end
+
   // Stage 2 to 3
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,7 +268,7 @@ module kgw_can_ingress_classify
     s3_op.op_time <= s2_op.op_time;
     s3_exact_hit <= s2_exact_hit;
     s3_exact_action <= way_rdata[s2_hit_way].action;
-    s3_exact_bucket <= {1'b0, s2_hit_way, s2_slot[s2_hit_way]};
+    s3_bucket <= s2_bucket;
     s3_masked_hit <= s2_masked_hit;
     s3_masked_index <= s2_masked_index;
     s3_addressed <= s2_addressed;
@@ -262,29 +281,19 @@ module kgw_can_ingress_classify
 
   always_comb begin
     s3_action = (s3_op.channel < CAN_CH_W'(NUM_CAN)) ? default_action[s3_op.channel] : '0;
-    s3_bucket = DEFAULT_BASE + BUCKET_W'(s3_op.channel);
     s3_rule_valid = 1'b1;
     unique case (s3_op.kind)
       OP_FRAME: begin
         if (s3_exact_hit) begin
           s3_action = s3_exact_action;
-          s3_bucket = s3_exact_bucket;
         end else if (s3_masked_hit) begin
           s3_action = s3_masked_selected;
-          s3_bucket = MASKED_BASE + BUCKET_W'(s3_masked_index);
         end
       end
       OP_WRITE: begin
         s3_action = entry_action(write_entry);
-        s3_bucket = s3_op.index;
-        if (s3_op.target == TARGET_MASKED) begin
-          s3_bucket = MASKED_BASE + s3_op.index;
-        end else if (s3_op.target == TARGET_DEFAULT) begin
-          s3_bucket = DEFAULT_BASE + s3_op.index;
-        end
       end
       default: begin
-        s3_bucket = s3_op.index;
         unique case (s3_op.target)
           TARGET_EXACT: begin
             s3_action = s3_addressed.action;
@@ -292,14 +301,12 @@ module kgw_can_ingress_classify
           end
           TARGET_MASKED: begin
             s3_action = s3_masked_selected;
-            s3_bucket = MASKED_BASE + s3_op.index;
             s3_rule_valid = masked_valid[s3_op.index[MASKED_W-1:0]];
           end
           TARGET_DEFAULT: begin
             if (s3_op.index[CAN_CH_W-1:0] < CAN_CH_W'(NUM_CAN)) begin
               s3_action = default_action[s3_op.index[CAN_CH_W-1:0]];
             end
-            s3_bucket = DEFAULT_BASE + s3_op.index;
           end
           default: begin
             s3_rule_valid = 1'b0;
