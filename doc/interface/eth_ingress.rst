@@ -536,6 +536,16 @@ with margins of tens of bytes, not to the token. No test covers the walker
 over an idle time near 2\ :sup:`31` ns, the excess rate, or the overrun drop
 of step 1.
 
-All eleven entries of ``tests.txt`` pass with assertions on. The unit has not
-been synthesized or timed on its own, so this chapter gives no timing
-figure.
+The eleven entries of ``tests.txt`` without a known reason pass with
+assertions on. ``commit`` also fails at seeds 1, 2, 4 and 7, which
+``tests.txt`` lists as known issues. At those seeds some frames that arrive
+while a commit pause holds the lookups are dropped with ``DROP_NO_BUFFER``,
+which this chapter allows, but the test expects every frame to be delivered.
+Which of the limits above drops them has not been analysed.
+
+The meter's refill arithmetic was compared, outside the test suite, with its
+earlier form of one stage of 24 x 16-bit products. Five runs of a million
+clocks drove both with the same random frames, refreshes and table writes,
+random rates and sizes, and forward and backward time jumps. All of about
+1.5 million bucket writes and 1.1 million colors matched. The unit is timed only as part of the
+whole design (Synthesis, Results), so this chapter gives no timing figure.
