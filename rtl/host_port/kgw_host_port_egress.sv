@@ -73,6 +73,8 @@ module kgw_host_port_egress
   logic desc_pop;
   desc_host_egress_t desc_head;
   logic [1:0] prepared;
+  logic [NANOS_W:0] rx_difference;
+  logic [SECONDS_W-1:0] rx_seconds;
   ptp_time_t rx_time;
 
   // Message output
@@ -168,9 +170,20 @@ module kgw_host_port_egress
     end
   end
 
+  // The subtract and the borrow take a clock each, within the two clocks that a new head waits
   always_ff @(posedge clk) begin
-    rx_time <= time_subtract('{seconds: desc_head.rx_seconds, nanos: desc_head.rx_nanos},
-                             ingress_latency[desc_head.port]);
+    rx_difference <= (NANOS_W + 1)'(desc_head.rx_nanos) - (NANOS_W + 1)'(ingress_latency[desc_head.port]);
+    rx_seconds <= desc_head.rx_seconds;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_difference[NANOS_W]) begin
+      rx_time.nanos <= rx_difference[NANOS_W-1:0] + NANOS_W'(NANOS_PER_SECOND);
+      rx_time.seconds <= rx_seconds - 1'b1;
+    end else begin
+      rx_time.nanos <= rx_difference[NANOS_W-1:0];
+      rx_time.seconds <= rx_seconds;
+    end
   end
 
   // Choose the next message at a boundary, a report first

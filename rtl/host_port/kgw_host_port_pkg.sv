@@ -94,21 +94,4 @@ package kgw_host_port_pkg;
     return result;
   endfunction
 
-  // Take a correction below one second, keeping the nanoseconds in range
-  function automatic ptp_time_t time_subtract(input ptp_time_t value, input logic [LATENCY_W-1:0] correction);
-    logic [NANOS_W+1:0] difference;
-    logic [NANOS_W-1:0] wrapped;
-    ptp_time_t result;
-    difference = (NANOS_W + 2)'(value.nanos) - (NANOS_W + 2)'(correction);
-    wrapped = value.nanos - NANOS_W'(correction) + NANOS_W'(NANOS_PER_SECOND);
-    result = value;
-    if (difference[NANOS_W+1]) begin
-      result.nanos = wrapped;
-      result.seconds = value.seconds - 1'b1;
-    end else begin
-      result.nanos = difference[NANOS_W-1:0];
-    end
-    return result;
-  endfunction
-
 endpackage

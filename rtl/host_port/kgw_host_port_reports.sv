@@ -27,16 +27,27 @@ module kgw_host_port_reports
 );
 
   localparam int unsigned POINTER_W = $clog2(REPORT_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(REPORT_DEPTH + 1);
+  localparam int unsigned RANK_W = $clog2(REPORT_SOURCES + 1);
 
   logic [REPORT_SOURCES-1:0] capture_valid;
   report_t [REPORT_SOURCES-1:0] capture;
   ptp_time_t capture_time;
   logic [REPORT_SOURCES-1:0] corrected_valid;
+  logic [REPORT_SOURCES-1:0][RANK_W-1:0] corrected_rank;
+  logic [RANK_W-1:0] corrected_total;
   report_t [REPORT_SOURCES-1:0] corrected;
   report_t storage[REPORT_DEPTH];
   logic [POINTER_W-1:0] read_pointer;
   logic [POINTER_W-1:0] write_pointer;
   logic pop;
+  logic [COUNT_W-1:0] room;
+  logic [REPORT_SOURCES-1:0] admit_hold;
+  logic [REPORT_SOURCES-1:0] admit_pop;
+  logic [REPORT_SOURCES-1:0] admit;
+  logic [RANK_W-1:0] taken_hold;
+  logic [RANK_W-1:0] taken_pop;
+  logic [RANK_W-1:0] lost_pending;
 
   // Capture the time of the handshake clock with the raw events
   always_ff @(posedge clk) begin
@@ -57,12 +68,21 @@ module kgw_host_port_reports
     capture[REPORT_SOURCES-1] <= drop_report;
   end
 
-  // Add the port's egress latency
+  // Add the port's egress latency and rank the events in source order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       corrected_valid <= '0;
+      corrected_rank <= '0;
+      corrected_total <= '0;
     end else begin
+      logic [RANK_W-1:0] rank;
+      rank = '0;
+      for (int source = 0; source < REPORT_SOURCES; source++) begin
+        corrected_rank[source] <= rank;
+        rank = rank + RANK_W'(capture_valid[source]);
+      end
       corrected_valid <= capture_valid;
+      corrected_total <= rank;
     end
   end
 
@@ -74,51 +94,49 @@ module kgw_host_port_reports
     corrected[REPORT_SOURCES-1] <= capture[REPORT_SOURCES-1];
   end
 
-  // Enqueue in source order as far as there is room
+  // Admit events in source order as far as there is room
+  // The pop comes late in the clock from host_out_tready, so both outcomes are worked out
+  // beside each other and the pop only selects one.
   assign pop = report_valid && report_ready;
+  assign room = COUNT_W'(REPORT_DEPTH) - report_count;
 
+  always_comb begin
+    for (int source = 0; source < REPORT_SOURCES; source++) begin
+      admit_hold[source] = corrected_valid[source] && COUNT_W'(corrected_rank[source]) < room;
+      admit_pop[source] = corrected_valid[source] && COUNT_W'(corrected_rank[source]) <= room;
+    end
+    taken_hold = COUNT_W'(corrected_total) < room ? corrected_total : RANK_W'(room);
+    taken_pop = COUNT_W'(corrected_total) <= room ? corrected_total : RANK_W'(room + 1'b1);
+    admit = pop ? admit_pop : admit_hold;
+  end
+
+  // Count and point, and count losses a clock later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pointer <= '0;
       write_pointer <= '0;
       report_count <= '0;
+      lost_pending <= '0;
       lost <= '0;
     end else begin
-      logic [$clog2(REPORT_DEPTH+1)-1:0] count;
-      logic [POINTER_W-1:0] pointer;
-      logic [31:0] lost_next;
-      count = report_count - ($bits(count))'(pop);
-      pointer = write_pointer;
-      lost_next = lost;
-      for (int source = 0; source < REPORT_SOURCES; source++) begin
-        if (corrected_valid[source]) begin
-          if (32'(count) < REPORT_DEPTH) begin
-            pointer = pointer + 1'b1;
-            count = count + 1'b1;
-          end else begin
-            lost_next = lost_next + 1'b1;
-          end
-        end
-      end
-      report_count <= count;
-      write_pointer <= pointer;
-      lost <= lost_next;
       if (pop) begin
         read_pointer <= read_pointer + 1'b1;
+        report_count <= report_count - 1'b1 + COUNT_W'(taken_pop);
+        write_pointer <= write_pointer + POINTER_W'(taken_pop);
+        lost_pending <= corrected_total - taken_pop;
+      end else begin
+        report_count <= report_count + COUNT_W'(taken_hold);
+        write_pointer <= write_pointer + POINTER_W'(taken_hold);
+        lost_pending <= corrected_total - taken_hold;
       end
+      lost <= lost + 32'(lost_pending);
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [$clog2(REPORT_DEPTH+1)-1:0] count;
-    logic [POINTER_W-1:0] pointer;
-    count = report_count - ($bits(count))'(pop);
-    pointer = write_pointer;
     for (int source = 0; source < REPORT_SOURCES; source++) begin
-      if (corrected_valid[source] && 32'(count) < REPORT_DEPTH) begin
-        storage[pointer] <= corrected[source];
-        pointer = pointer + 1'b1;
-        count = count + 1'b1;
+      if (admit[source]) begin
+        storage[write_pointer+POINTER_W'(corrected_rank[source])] <= corrected[source];
       end
     end
   end
