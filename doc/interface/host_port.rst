@@ -399,7 +399,11 @@ changes nothing.
      - Reports lost in a full queue, wraps at 2^32
 
 A latency register written while frames flow applies to every timestamp
-corrected from the clock after the write is accepted.
+corrected from the clock after the write is accepted. The ingress timestamp
+of a received frame is corrected before the first beat of its message is
+offered and is held until the message's header beats are taken, so a write
+while the header waits on ``host_out`` applies from the next frame and never
+splits the words of one timestamp.
 
 Where requests meet
 -------------------
@@ -484,6 +488,11 @@ read queues, and that a frame's last word comes from its tail cell.
        and 12 timestamps arrive. Every port frame arrives during the stall,
        exactly 4 reports are lost and counted, and all else follows after
        the release.
+   * - ``latency_write``
+     - ``INGRESS_LATENCY_A`` and ``_B`` written while ``host_out`` holds a
+       received frame's header after its first one or two beats, with a
+       borrow from the seconds at the new value. The held timestamp keeps
+       the old correction, and the next frames take the new one.
    * - ``line_rate``
      - 300 frames of 60 to 300 bytes to one port and 100 to both ports with
        no gaps and no back-pressure
@@ -509,7 +518,7 @@ read queues, and that a frame's last word comes from its tail cell.
      - 4,528 of 4,528
      - ``line_rate``
 
-All seven entries of ``tests.txt`` pass with assertions on. The unit has not
+All eight entries of ``tests.txt`` pass with assertions on. The unit has not
 been synthesized or timed on its own. No test steps the time base while
 timestamps are taken, because the unit only samples ``time_bus``, and the
 time base chapter covers the step itself.

@@ -176,13 +176,16 @@ module kgw_host_port_egress
     rx_seconds <= desc_head.rx_seconds;
   end
 
+  // Hold the result while the header goes out, so a latency write cannot split its words
   always_ff @(posedge clk) begin
-    if (rx_difference[NANOS_W]) begin
-      rx_time.nanos <= rx_difference[NANOS_W-1:0] + NANOS_W'(NANOS_PER_SECOND);
-      rx_time.seconds <= rx_seconds - 1'b1;
-    end else begin
-      rx_time.nanos <= rx_difference[NANOS_W-1:0];
-      rx_time.seconds <= rx_seconds;
+    if (!(state == OUT_FRAME && in_header)) begin
+      if (rx_difference[NANOS_W]) begin
+        rx_time.nanos <= rx_difference[NANOS_W-1:0] + NANOS_W'(NANOS_PER_SECOND);
+        rx_time.seconds <= rx_seconds - 1'b1;
+      end else begin
+        rx_time.nanos <= rx_difference[NANOS_W-1:0];
+        rx_time.seconds <= rx_seconds;
+      end
     end
   end
 

@@ -551,6 +551,38 @@
     if (lost_model != 4) fail($sformatf("%0d reports lost, 4 expected", lost_model));
   endtask
 
+  // Stop host_out once a frame's first beats are taken, then change that port's latency
+  task automatic hold_header_and_write(input int beats_taken, input int byte_offset, input int latency);
+    int messages;
+    messages = out_messages.size();
+    out_stall_percent = 0;
+    wait (out_open.words.size() == beats_taken);
+    out_hold = 1;
+    csr_write(byte_offset, latency, 0);
+    repeat (8) @(posedge clk);
+    out_hold = 0;
+    wait (out_messages.size() == messages + 1);
+  endtask
+
+  task automatic test_latency_write();
+    $display("  latency written while the header's timestamp words wait");
+    feed(0, 0, 48'h0000_0000_0010, 500, make_bytes(64, 1));
+    hold_header_and_write(2, 32'h004, 1_000);
+    feed(1, 1, 48'h0000_0000_0020, 700, make_bytes(100, 2));
+    hold_header_and_write(1, 32'h008, 3_000);
+
+    // Both headers were offered before the writes
+    ingress_latency = '{0, 0};
+    check_all(0);
+
+    $display("  the next frames take the new latencies");
+    clear_expectations();
+    ingress_latency = '{1_000, 3_000};
+    feed(0, 0, 48'h0000_0000_0030, 900, make_bytes(64, 3));
+    feed(1, 0, 48'h0000_0000_0040, 5_000, make_bytes(64, 4));
+    check_all(0);
+  endtask
+
   task automatic test_line_rate();
     int offered;
     int accepted;
@@ -666,6 +698,7 @@
       "reset_resync": test_reset_resync();
       "out_stall": test_out_stall();
       "line_rate": test_line_rate();
+      "latency_write": test_latency_write();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
