@@ -430,10 +430,10 @@ Where requests meet
 Reset and init
 --------------
 
-``rst_n`` empties every queue, drops the frame in progress in each
-direction, and sets the latency registers and ``TIMESTAMP_LOST`` to 0. Cells
-held at the reset are not freed, since the buffer manager is reset with the
-unit. The unit has no sweep of its own and raises ``init_done`` one clock
+``rst_n`` empties every queue, including the timestamp reports not yet sent,
+drops the frame in progress in each direction, and sets the latency
+registers and ``TIMESTAMP_LOST`` to 0. Cells held at the reset are not freed,
+since the buffer manager is reset with the unit. The unit has no sweep of its own and raises ``init_done`` one clock
 after reset.
 
 Until ``operational`` is high, ``host_in_tready`` is low, ``host_out_tvalid``
@@ -480,9 +480,11 @@ read queues, and that a frame's last word comes from its tail cell.
        refused copy of a frame for both ports, with drop reports for tagged
        frames and recovery afterwards
    * - ``reset_resync``
-     - Reset while both directions are in mid-message, a register read and a
-       ``host_in`` beat in the first clock after ``operational`` rises, the
-       cut message discarded up to its ``tlast``, then traffic
+     - Reset while both directions are in mid-message and four timestamp
+       reports wait behind the message on ``host_out`` (they are never
+       sent), a register read and a ``host_in`` beat in the first clock
+       after ``operational`` rises, the cut message discarded up to its
+       ``tlast``, then traffic
    * - ``out_stall``
      - ``host_out`` held low while 30 frames from the host reach the ports
        and 12 timestamps arrive. Every port frame arrives during the stall,

@@ -486,7 +486,13 @@
     feed(0, 1, 5, 500, make_bytes(1522, 1));
     send(3, 2, 1, 8'h40, make_bytes(1522, 2), 0);
     wait (out_open.words.size() > 20);
+
+    // Queue four reports behind the frame in progress, for the reset to lose
+    pulse(4'b1111, 8'h70);
+    repeat (4) @(posedge clk);
+    if (u_dut.report_count != 4) fail($sformatf("%0d reports queued before the reset, 4 expected", u_dut.report_count));
     wait (u_dut.u_ingress.beat && !u_dut.u_ingress.at_header && u_dut.u_ingress.beats > 100);
+    if (out_open.words.size() == 0) fail("the frame on host_out ended before the reset");
     @(negedge clk);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -512,7 +518,7 @@
     if (in_taken_cycle != first_operational_cycle) fail("host_in beat not taken in the first clock");
     csr.req_valid <= 1'b0;
     do @(negedge clk); while (!csr_answered);
-    if (csr_answer_error || csr_answer_data[1]) fail("STATUS in the first clock");
+    if (csr_answer_error || csr_answer_data[1] || csr_answer_data[11:8] != 0) fail("STATUS in the first clock");
     out_stall_percent = 10;
 
     $display("  the cut message is discarded up to its tlast, then traffic");
