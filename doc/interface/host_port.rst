@@ -522,6 +522,12 @@ read queues, and that a frame's last word comes from its tail cell.
 
 All eight entries of ``tests.txt`` pass with assertions on. The unit is
 synthesized and timed on its own as the Synthesis guide describes in its
-section Host port alone. No test steps the time base while
-timestamps are taken, because the unit only samples ``time_bus``, and the
-time base chapter covers the step itself.
+section Host port alone. No test steps the time base while timestamps are
+taken, because the unit only samples ``time_bus``, and the time base chapter
+covers the step itself.
+
+The egress scheduler raises ``timestamp_valid`` only at a first-word
+handshake, so a tagged frame that it drops as oversize never reaches this
+unit. No unit test checks that such a frame gets no report, because this
+testbench has no scheduler and the egress scheduler's testbench does not
+watch ``timestamp_valid``. Only the top-level test ``host_bulk`` checks it.
