@@ -497,7 +497,8 @@ read queues, and that a frame's last word comes from its tail cell.
        the old correction, and the next frames take the new one.
    * - ``line_rate``
      - 300 frames of 60 to 300 bytes to one port and 100 to both ports with
-       no gaps and no back-pressure
+       no gaps and no back-pressure, then 60 frames of 60 to 300 bytes for
+       the host with ``host_out`` always ready
    * - ``random``
      - Random frames, drops, frames for the host and timestamps with
        back-pressure on every port (two seeds). Reports lost in a full
@@ -518,6 +519,11 @@ read queues, and that a frame's last word comes from its tail cell.
    * - Same, frames to both ports
      - one per clock
      - 4,528 of 4,528
+     - ``line_rate``
+   * - ``host_out`` beats per clock from the first beat of a message to its
+       ``tlast``, 60 frames for the host with ``tready`` always high
+     - one per clock
+     - 2,957 of 2,957
      - ``line_rate``
 
 All eight entries of ``tests.txt`` pass with assertions on. The unit is

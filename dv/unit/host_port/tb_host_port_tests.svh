@@ -619,6 +619,32 @@
     $display("  host_in took %0d beats in %0d clocks with valid high", accepted, offered);
     if (accepted * 100 < offered * 95) fail("host_in below 95 percent of one beat per clock for frames to both ports");
     check_all(0);
+
+    $display("  60 frames to the host, host_out always ready");
+    out_stall_percent = 0;
+    feed_gap_percent = 0;
+    for (int index = 0; index < 60; index++) begin
+      feed(index % 2, 0, 48'h0000_0000_0100, 1_000 * index, make_bytes($urandom_range(60, 300), index));
+    end
+    begin
+      int open_clocks;
+      int beats;
+      int messages;
+      bit open;
+      messages = out_messages.size();
+      open_clocks = 0;
+      beats = 0;
+      open = 0;
+      while (feed_queue.size() != 0 || feeding || open || out_messages.size() < messages + 60) begin
+        @(posedge clk);
+        if (host_out_tvalid && host_out_tready) open = !host_out_tlast;
+        if (open || (host_out_tvalid && host_out_tready)) open_clocks++;
+        if (host_out_tvalid && host_out_tready) beats++;
+      end
+      $display("  host_out gave %0d beats in %0d clocks inside messages", beats, open_clocks);
+      if (beats != open_clocks) fail("host_out below one beat per clock inside a message");
+    end
+    check_all(0);
   endtask
 
   task automatic test_random();
