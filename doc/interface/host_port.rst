@@ -399,7 +399,11 @@ changes nothing.
      - Reports lost in a full queue, wraps at 2^32
 
 A latency register written while frames flow applies to every timestamp
-corrected from the clock after the write is accepted.
+corrected from the clock after the write is accepted. The ingress timestamp
+of a received frame is corrected before the first beat of its message is
+offered and is held until the message's header beats are taken, so a write
+while the header waits on ``host_out`` applies from the next frame and never
+splits the words of one timestamp.
 
 Where requests meet
 -------------------
@@ -426,10 +430,10 @@ Where requests meet
 Reset and init
 --------------
 
-``rst_n`` empties every queue, drops the frame in progress in each
-direction, and sets the latency registers and ``TIMESTAMP_LOST`` to 0. Cells
-held at the reset are not freed, since the buffer manager is reset with the
-unit. The unit has no sweep of its own and raises ``init_done`` one clock
+``rst_n`` empties every queue, including the timestamp reports not yet sent,
+drops the frame in progress in each direction, and sets the latency
+registers and ``TIMESTAMP_LOST`` to 0. Cells held at the reset are not freed,
+since the buffer manager is reset with the unit. The unit has no sweep of its own and raises ``init_done`` one clock
 after reset.
 
 Until ``operational`` is high, ``host_in_tready`` is low, ``host_out_tvalid``
@@ -476,17 +480,25 @@ read queues, and that a frame's last word comes from its tail cell.
        refused copy of a frame for both ports, with drop reports for tagged
        frames and recovery afterwards
    * - ``reset_resync``
-     - Reset while both directions are in mid-message, a register read and a
-       ``host_in`` beat in the first clock after ``operational`` rises, the
-       cut message discarded up to its ``tlast``, then traffic
+     - Reset while both directions are in mid-message and four timestamp
+       reports wait behind the message on ``host_out`` (they are never
+       sent), a register read and a ``host_in`` beat in the first clock
+       after ``operational`` rises, the cut message discarded up to its
+       ``tlast``, then traffic
    * - ``out_stall``
      - ``host_out`` held low while 30 frames from the host reach the ports
        and 12 timestamps arrive. Every port frame arrives during the stall,
        exactly 4 reports are lost and counted, and all else follows after
        the release.
+   * - ``latency_write``
+     - ``INGRESS_LATENCY_A`` and ``_B`` written while ``host_out`` holds a
+       received frame's header after its first one or two beats, with a
+       borrow from the seconds at the new value. The held timestamp keeps
+       the old correction, and the next frames take the new one.
    * - ``line_rate``
      - 300 frames of 60 to 300 bytes to one port and 100 to both ports with
-       no gaps and no back-pressure
+       no gaps and no back-pressure, then 60 frames of 60 to 300 bytes for
+       the host with ``host_out`` always ready
    * - ``random``
      - Random frames, drops, frames for the host and timestamps with
        back-pressure on every port (two seeds). Reports lost in a full
@@ -508,8 +520,20 @@ read queues, and that a frame's last word comes from its tail cell.
      - one per clock
      - 4,528 of 4,528
      - ``line_rate``
+   * - ``host_out`` beats per clock from the first beat of a message to its
+       ``tlast``, 60 frames for the host with ``tready`` always high
+     - one per clock
+     - 2,957 of 2,957
+     - ``line_rate``
 
-All seven entries of ``tests.txt`` pass with assertions on. The unit has not
-been synthesized or timed on its own. No test steps the time base while
-timestamps are taken, because the unit only samples ``time_bus``, and the
-time base chapter covers the step itself.
+All eight entries of ``tests.txt`` pass with assertions on. The unit is
+synthesized and timed on its own as the Synthesis guide describes in its
+section Host port alone. No test steps the time base while timestamps are
+taken, because the unit only samples ``time_bus``, and the time base chapter
+covers the step itself.
+
+The egress scheduler raises ``timestamp_valid`` only at a first-word
+handshake, so a tagged frame that it drops as oversize never reaches this
+unit. No unit test checks that such a frame gets no report, because this
+testbench has no scheduler and the egress scheduler's testbench does not
+watch ``timestamp_valid``. Only the top-level test ``host_bulk`` checks it.

@@ -486,7 +486,13 @@
     feed(0, 1, 5, 500, make_bytes(1522, 1));
     send(3, 2, 1, 8'h40, make_bytes(1522, 2), 0);
     wait (out_open.words.size() > 20);
+
+    // Queue four reports behind the frame in progress, for the reset to lose
+    pulse(4'b1111, 8'h70);
+    repeat (4) @(posedge clk);
+    if (u_dut.report_count != 4) fail($sformatf("%0d reports queued before the reset, 4 expected", u_dut.report_count));
     wait (u_dut.u_ingress.beat && !u_dut.u_ingress.at_header && u_dut.u_ingress.beats > 100);
+    if (out_open.words.size() == 0) fail("the frame on host_out ended before the reset");
     @(negedge clk);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -512,7 +518,7 @@
     if (in_taken_cycle != first_operational_cycle) fail("host_in beat not taken in the first clock");
     csr.req_valid <= 1'b0;
     do @(negedge clk); while (!csr_answered);
-    if (csr_answer_error || csr_answer_data[1]) fail("STATUS in the first clock");
+    if (csr_answer_error || csr_answer_data[1] || csr_answer_data[11:8] != 0) fail("STATUS in the first clock");
     out_stall_percent = 10;
 
     $display("  the cut message is discarded up to its tlast, then traffic");
@@ -551,6 +557,38 @@
     if (lost_model != 4) fail($sformatf("%0d reports lost, 4 expected", lost_model));
   endtask
 
+  // Stop host_out once a frame's first beats are taken, then change that port's latency
+  task automatic hold_header_and_write(input int beats_taken, input int byte_offset, input int latency);
+    int messages;
+    messages = out_messages.size();
+    out_stall_percent = 0;
+    wait (out_open.words.size() == beats_taken);
+    out_hold = 1;
+    csr_write(byte_offset, latency, 0);
+    repeat (8) @(posedge clk);
+    out_hold = 0;
+    wait (out_messages.size() == messages + 1);
+  endtask
+
+  task automatic test_latency_write();
+    $display("  latency written while the header's timestamp words wait");
+    feed(0, 0, 48'h0000_0000_0010, 500, make_bytes(64, 1));
+    hold_header_and_write(2, 32'h004, 1_000);
+    feed(1, 1, 48'h0000_0000_0020, 700, make_bytes(100, 2));
+    hold_header_and_write(1, 32'h008, 3_000);
+
+    // Both headers were offered before the writes
+    ingress_latency = '{0, 0};
+    check_all(0);
+
+    $display("  the next frames take the new latencies");
+    clear_expectations();
+    ingress_latency = '{1_000, 3_000};
+    feed(0, 0, 48'h0000_0000_0030, 900, make_bytes(64, 3));
+    feed(1, 0, 48'h0000_0000_0040, 5_000, make_bytes(64, 4));
+    check_all(0);
+  endtask
+
   task automatic test_line_rate();
     int offered;
     int accepted;
@@ -580,6 +618,32 @@
     end
     $display("  host_in took %0d beats in %0d clocks with valid high", accepted, offered);
     if (accepted * 100 < offered * 95) fail("host_in below 95 percent of one beat per clock for frames to both ports");
+    check_all(0);
+
+    $display("  60 frames to the host, host_out always ready");
+    out_stall_percent = 0;
+    feed_gap_percent = 0;
+    for (int index = 0; index < 60; index++) begin
+      feed(index % 2, 0, 48'h0000_0000_0100, 1_000 * index, make_bytes($urandom_range(60, 300), index));
+    end
+    begin
+      int open_clocks;
+      int beats;
+      int messages;
+      bit open;
+      messages = out_messages.size();
+      open_clocks = 0;
+      beats = 0;
+      open = 0;
+      while (feed_queue.size() != 0 || feeding || open || out_messages.size() < messages + 60) begin
+        @(posedge clk);
+        if (host_out_tvalid && host_out_tready) open = !host_out_tlast;
+        if (open || (host_out_tvalid && host_out_tready)) open_clocks++;
+        if (host_out_tvalid && host_out_tready) beats++;
+      end
+      $display("  host_out gave %0d beats in %0d clocks inside messages", beats, open_clocks);
+      if (beats != open_clocks) fail("host_out below one beat per clock inside a message");
+    end
     check_all(0);
   endtask
 
@@ -666,6 +730,7 @@
       "reset_resync": test_reset_resync();
       "out_stall": test_out_stall();
       "line_rate": test_line_rate();
+      "latency_write": test_latency_write();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
