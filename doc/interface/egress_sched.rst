@@ -362,7 +362,8 @@ first). A class's head frame may start when
 - it is a host frame (``from_host`` = 1), or ``linear_ns[31:0]`` has
   reached its ``container_time`` (wrap-safe comparison);
 - its wire time ends before the class's gate closes (guard band below);
-- its length is within the class's current ``max_length``.
+- its length is within the class's current ``max_length``, and its wire
+  time fits the class's window (see below).
 
 Among the classes of an engine whose head frames may start, the strict
 class with the highest number goes first. When no strict class can start,
@@ -393,6 +394,33 @@ lookahead ends the entry in force at the adjusted base time and continues
 with entry 0 of the new list, so a gate that the new list closes is seen in
 time. After a change is armed, no frame starts for four clocks while the
 lookahead is rebuilt.
+
+Frames longer than every window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame that the guard band can never let through is dropped at the head
+instead of blocking its class. The window of a class is the longest time
+covered by a run of at most eight consecutive entries that all open the
+class, taken over the list in force as it runs (the last entry stretched or
+clipped to the cycle end, entries of zero length and entries past the cycle
+end left out, and a run allowed to continue from the last entry into entry
+0). A run is counted over eight entries at most because that is what the
+lookahead sees. A class that no entry opens has a window of zero.
+
+A head frame whose wire time is more than its class's window less 64 ns is
+dropped at the head, whatever its gate, with one ``DROP_OVERSIZE`` event, in
+the same way as a frame above ``max_length``. The 64 ns cover the start
+allowance of the guard band and the clocks from a gate opening to the first
+word. The classes behind the dropped frame go on as usual.
+
+The windows of a list are worked out when its change is armed, by a walk of
+the admin bank that takes at most 3 clocks per entry (about 2.4 us for 256
+entries), well within the margin of the arming. They come into force with
+the list at the swap. Frames waiting at the head across the swap are then
+judged against the new list. Should the swap come before the walk ends,
+which only a forward time step can cause, no frame is dropped by this rule
+until the walk ends. Until the first change takes effect every gate is
+open, and no frame is dropped by this rule.
 
 Transmit
 ~~~~~~~~
@@ -461,10 +489,10 @@ Statistics
    * - Event
      - Counter id
      - Counter set and index
-   * - Container dropped as oversize (entry or head)
+   * - Container dropped as oversize (entry or head, length or window)
      - 19 (``DROP_OVERSIZE``)
      - Stream set, the frame's ``stream``
-   * - Host frame dropped as oversize (entry or head)
+   * - Host frame dropped as oversize (entry or head, length or window)
      - 19 (``DROP_OVERSIZE``)
      - Port set, ``PORT``
    * - Frame started on either interface
