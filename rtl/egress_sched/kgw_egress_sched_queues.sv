@@ -65,6 +65,10 @@ module kgw_egress_sched_queues
   slot_t slot_offered;
 
   logic [NUM_VCS-1:0] acceptable;
+  logic [NUM_VCS-1:0] lane_oversize;
+  logic [NUM_VCS-1:0] lane_enqueue;
+  logic [NUM_VCS-1:0][TC_W-1:0] lane_flit_tc;
+  logic [NUM_TC-1:0] enqueue_hit;
   logic [NUM_VCS-1:0] take;
   logic take_any;
   logic lane;
@@ -126,12 +130,13 @@ module kgw_egress_sched_queues
   // Which lane may move a flit this clock
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      logic lane_oversize;
-      lane_oversize = lane_desc[vc].length > max_length[lane_desc[vc].tc];
+      lane_oversize[vc] = lane_desc[vc].length > max_length[lane_desc[vc].tc];
+      lane_flit_tc[vc] = in_flit[vc].head ? lane_desc[vc].tc : lane_tc[vc];
+      lane_enqueue[vc] = in_flit[vc].tail && (in_flit[vc].head ? !lane_oversize[vc] : !lane_drop[vc]);
       acceptable[vc] = 1'b0;
       if (operational && in_valid[vc]) begin
         if (in_flit[vc].head) begin
-          if (lane_oversize) begin
+          if (lane_oversize[vc]) begin
             acceptable[vc] = !free_valid && !stat_valid;
           end else begin
             acceptable[vc] = slot_available
@@ -155,11 +160,22 @@ module kgw_egress_sched_queues
   assign lane = take[VC_BEST_EFFORT];
   assign flit = in_flit[lane];
   assign head_desc = desc_eth_egress_t'(flit.desc);
-  assign head_oversize = head_desc.length > max_length[head_desc.tc];
-  assign flit_tc = flit.head ? head_desc.tc : lane_tc[lane];
+  assign head_oversize = lane_oversize[lane];
+  assign flit_tc = lane_flit_tc[lane];
   assign recycle_take = take_any && flit.head && !head_oversize && fresh_next == (SLOT_W+1)'(NUM_SLOTS);
 
-  assign enqueue = take_any && flit.tail && (flit.head ? !head_oversize : !lane_drop[lane]);
+  // Decide the enqueue per lane, ahead of the lane choice
+  assign enqueue = |(take & lane_enqueue);
+
+  always_comb begin
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      enqueue_hit[tc] = 1'b0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        enqueue_hit[tc] |= take[vc] && lane_enqueue[vc] && lane_flit_tc[vc] == TC_W'(tc);
+      end
+    end
+  end
+
   assign enqueue_tc = flit_tc;
   assign enqueue_slot = flit.head ? slot_offered : lane_slot[lane];
 
@@ -272,7 +288,7 @@ module kgw_egress_sched_queues
       pop_done <= pop_in_flight;
       for (int tc = 0; tc < NUM_TC; tc++) begin
         queue_count[tc] <= queue_count[tc]
-          + (SLOT_W+1)'(enqueue && enqueue_tc == TC_W'(tc))
+          + (SLOT_W+1)'(enqueue_hit[tc])
           - (SLOT_W+1)'(pop_in_flight && pop_in_flight_tc == TC_W'(tc));
       end
     end

@@ -108,6 +108,12 @@ module kgw_egress_sched_regs
   logic [1:0] capture_valid;
   logic [1:0][7:0] capture_tag;
   logic [1:0][LINEAR_W-1:0] capture_time;
+  logic [32:0] capture_low;
+  logic [31:0] capture_high_plain;
+  logic [31:0] capture_high_up;
+  logic [31:0] capture_high_down;
+  logic capture_negative;
+  logic [31:0] capture_high;
 
   logic table_busy;
   logic table_accept;
@@ -236,8 +242,23 @@ module kgw_egress_sched_regs
   always_ff @(posedge clk) begin
     capture_tag[0] <= express_tag;
     capture_tag[1] <= preempt_tag;
-    capture_time[0] <= now + {{32{timestamp_correction[31]}}, timestamp_correction};
-    capture_time[1] <= now + {{32{timestamp_correction[31]}}, timestamp_correction};
+    capture_low <= {1'b0, now[31:0]} + {1'b0, timestamp_correction};
+    capture_negative <= timestamp_correction[31];
+    capture_high_plain <= now[63:32];
+    capture_high_up <= now[63:32] + 32'd1;
+    capture_high_down <= now[63:32] - 32'd1;
+  end
+
+  // Pick the upper half by the carry of the lower half after the register
+  // The 64-bit sum in one clock missed the clock behind the time bus fan-out.
+  always_comb begin
+    if (capture_negative) begin
+      capture_high = capture_low[32] ? capture_high_plain : capture_high_down;
+    end else begin
+      capture_high = capture_low[32] ? capture_high_up : capture_high_plain;
+    end
+    capture_time[0] = {capture_high, capture_low[31:0]};
+    capture_time[1] = capture_time[0];
   end
 
   always_ff @(posedge clk) begin

@@ -69,7 +69,7 @@ module kgw_egress_sched_stage
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
       needs_next[tc] = frame_cells(staged_desc[tc].length) > 8'd1;
-      pop_want[tc] = !holds_desc[tc] && !pop_pending[tc] && queue_count[tc] != '0 && !consume[tc];
+      pop_want[tc] = !holds_desc[tc] && !pop_pending[tc] && queue_count[tc] != '0;
       read_want[tc] = holds_desc[tc] && !cell_loaded[tc] && !cell_requested[tc];
       link_want[tc] = holds_desc[tc] && needs_next[tc] && !next_loaded[tc] && !link_requested[tc];
       staged[tc] = holds_desc[tc] && cell_loaded[tc] && (next_loaded[tc] || !needs_next[tc]);
