@@ -405,7 +405,8 @@ class, taken over the list in force as it runs (the last entry stretched or
 clipped to the cycle end, entries of zero length and entries past the cycle
 end left out, and a run allowed to continue from the last entry into entry
 0). A run is counted over eight entries at most because that is what the
-lookahead sees. A class that no entry opens has a window of zero.
+lookahead sees. A class that no entry opens is not judged, and its frames
+wait for a list that opens it.
 
 A head frame whose wire time is more than its class's window less 64 ns is
 dropped at the head, whatever its gate, with one ``DROP_OVERSIZE`` event, in
@@ -414,13 +415,15 @@ allowance of the guard band and the clocks from a gate opening to the first
 word. The classes behind the dropped frame go on as usual.
 
 The windows of a list are worked out when its change is armed, by a walk of
-the admin bank that takes at most 3 clocks per entry (about 2.4 us for 256
-entries), well within the margin of the arming. They come into force with
-the list at the swap. Frames waiting at the head across the swap are then
-judged against the new list. Should the swap come before the walk ends,
+the admin bank that reads one entry every 3 clocks while the lookahead and
+table reads leave the gate RAM free (about 2.4 us for 256 entries), within
+the margin of the arming. They come into force in the clock after
+``change_armed`` falls, and frames waiting at the head across the swap are
+then judged against the new list. Should the swap come before the walk ends,
 which only a forward time step can cause, no frame is dropped by this rule
-until the walk ends. Until the first change takes effect every gate is
-open, and no frame is dropped by this rule.
+until the walk ends, or until the next change if that is armed first. Until
+the first change takes effect every gate is open, and no frame is dropped by
+this rule.
 
 Transmit
 ~~~~~~~~
@@ -567,6 +570,11 @@ runner does.
      - exact
      - exact on every clock checked
      - ``long_list``
+   * - Frames over the window limit dropped and counted, classes behind them
+       sent
+     - every such frame
+     - every such frame
+     - ``window_oversize``
 
 The model also checks, for every frame, its bytes, its class order, its
 engine, its gate, its guard band and its container time, and that no class

@@ -57,6 +57,16 @@ module kgw_egress_sched
   tc_config_t [NUM_TC-1:0] tc_config;
   logic [NUM_TC-1:0][FRAME_LEN_W-1:0] max_length;
 
+  // Class windows
+  logic walk_read;
+  logic [8:0] walk_read_addr;
+  logic walk_read_grant;
+  logic [GATE_ENTRY_W-1:0] walk_read_data;
+  logic change_armed_before;
+  logic change_taken;
+  logic [NUM_TC-1:0] window_check;
+  logic [NUM_TC-1:0][31:0] window_limit;
+
   // Timer
   logic running;
   logic admin_bank;
@@ -262,6 +272,33 @@ module kgw_egress_sched
     .restart_count(restart_count)
   );
 
+  // Class windows of the armed list, in force from its swap
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      change_armed_before <= 1'b0;
+    end else begin
+      change_armed_before <= change_armed;
+    end
+  end
+
+  assign change_taken = change_armed_before && !change_armed;
+
+  kgw_egress_sched_window u_window (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(arm_request),
+    .bank(admin_bank),
+    .count(entry_count[admin_bank]),
+    .cycle_time(admin_cycle_time),
+    .read_valid(walk_read),
+    .read_addr(walk_read_addr),
+    .read_grant(walk_read_grant),
+    .read_data(walk_read_data),
+    .change_taken(change_taken),
+    .window_check(window_check),
+    .window_limit(window_limit)
+  );
+
   // Schedule seen by the packer
   assign cycle.running = running;
   assign cycle.cycle_time = oper_cycle_time;
@@ -284,6 +321,10 @@ module kgw_egress_sched
     .entry_read_ready(entry_read_ready),
     .entry_read_valid(entry_read_valid),
     .entry_read_data(entry_read_data),
+    .walk_read(walk_read),
+    .walk_read_addr(walk_read_addr),
+    .walk_read_grant(walk_read_grant),
+    .walk_read_data(walk_read_data),
     .entry_count(entry_count),
     .running(running),
     .admin_bank(admin_bank),
@@ -402,6 +443,8 @@ module kgw_egress_sched
     .queue_empty(queue_empty),
     .staged_desc(staged_desc),
     .wire_time(wire_time),
+    .window_check(window_check),
+    .window_limit(window_limit),
     .express_busy(express_busy),
     .preempt_busy(preempt_busy),
     .drop_busy(drop_busy),

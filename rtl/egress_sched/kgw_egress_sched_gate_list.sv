@@ -16,6 +16,10 @@ module kgw_egress_sched_gate_list
   output logic entry_read_ready,
   output logic entry_read_valid,
   output logic [GATE_ENTRY_W-1:0] entry_read_data,
+  input logic walk_read,
+  input logic [8:0] walk_read_addr,
+  output logic walk_read_grant,
+  output logic [GATE_ENTRY_W-1:0] walk_read_data,
 
   input logic [1:0][8:0] entry_count,
   input logic running,
@@ -169,8 +173,21 @@ module kgw_egress_sched_gate_list
   assign scan_issue = scan_active && !scan_data && !scan_push && !freeze && !flush
     && valid_count < ($clog2(DEPTH+1))'(DEPTH);
   assign entry_read_ready = !scan_issue;
-  assign ram_rd_en = scan_issue || entry_read;
-  assign ram_rd_addr = scan_issue ? {scan_bank, scan_index} : entry_read_addr;
+
+  // Let the window walker read when neither the scanner nor a table read does
+  assign walk_read_grant = walk_read && !scan_issue && !entry_read;
+  assign walk_read_data = ram_rd_data;
+
+  assign ram_rd_en = scan_issue || entry_read || walk_read_grant;
+  always_comb begin
+    if (scan_issue) begin
+      ram_rd_addr = {scan_bank, scan_index};
+    end else if (entry_read) begin
+      ram_rd_addr = entry_read_addr;
+    end else begin
+      ram_rd_addr = walk_read_addr;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -21,6 +21,8 @@ module kgw_egress_sched_select
   input logic [NUM_TC-1:0] queue_empty,
   input frame_desc_t [NUM_TC-1:0] staged_desc,
   input logic [NUM_TC-1:0][31:0] wire_time,
+  input logic [NUM_TC-1:0] window_check,
+  input logic [NUM_TC-1:0][31:0] window_limit,
 
   input logic express_busy,
   input logic preempt_busy,
@@ -52,6 +54,7 @@ module kgw_egress_sched_select
   logic [NUM_TC-1:0][DEFICIT_W-1:0] deficit_refilled;
 
   logic [NUM_TC-1:0] oversize;
+  logic [NUM_TC-1:0] window_over;
   logic [NUM_TC-1:0] eligible;
   logic [NUM_TC-1:0] strict_mask;
   logic [NUM_TC-1:0] express_mask;
@@ -86,6 +89,7 @@ module kgw_egress_sched_select
       deadline_infinite[tc] <= close_infinite[tc];
       band_ok[tc] <= deadline_infinite[tc] || time_reached(deadline[tc], now_ahead);
       due[tc] <= staged_desc[tc].from_host || time_reached(now, staged_desc[tc].container_time);
+      window_over[tc] <= window_check[tc] && wire_time[tc] > window_limit[tc];
       deficit_ok[tc] <= deficit[tc] >= DEFICIT_W'(staged_desc[tc].length);
       deficit_taken[tc] <= deficit[tc] - DEFICIT_W'(staged_desc[tc].length);
       deficit_refilled[tc] <= deficit[tc] + DEFICIT_W'(tc_config[tc].quantum);
@@ -97,7 +101,7 @@ module kgw_egress_sched_select
 
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
-      oversize[tc] = staged_desc[tc].length > tc_config[tc].max_length;
+      oversize[tc] = staged_desc[tc].length > tc_config[tc].max_length || window_over[tc];
       strict_mask[tc] = tc_config[tc].strict;
       express_mask[tc] = tc_config[tc].express;
       eligible[tc] = operational && fresh[tc] && !oversize[tc] && gate_state[tc] && settled && due[tc] && band_ok[tc];

@@ -17,6 +17,7 @@
     bit queued;
     longint queued_time;
     bit oversize_at_entry;
+    bit window_doomed;
     bit sent;
     bit dropped;
     longint offered_time;
@@ -109,6 +110,7 @@
     frame.sent = 0;
     frame.dropped = 0;
     frame.oversize_at_entry = 0;
+    frame.window_doomed = 0;
     frame.engine = -1;
     for (int index = 0; index < length; index++) begin
       frame.bytes.push_back(8'($urandom));
@@ -339,6 +341,11 @@
     if (frames[id].length > tc_max_length[tc]) begin
       fail($sformatf("frame %0d of %0d bytes offered over the class maximum %0d", id, frames[id].length, tc_max_length[tc]));
     end
+    wire_ns = longint'(frames[id].length + 24) * byte_time_model;
+    if (settle_count == 0 && window_limit_at(now_sampled, tc) >= 0 && wire_ns > window_limit_at(now_sampled, tc)) begin
+      fail($sformatf("frame %0d of class %0d offered with a wire time of %0d ns, over the window limit %0d", id, tc,
+                     wire_ns, window_limit_at(now_sampled, tc)));
+    end
     if ((engine == 0) != tc_express[tc]) begin
       fail($sformatf("frame %0d of class %0d on the wrong engine", id, tc));
     end
@@ -377,6 +384,10 @@
       end
     end
     if (oldest < 0 || frames[oldest].length > tc_max_length[tc]) begin
+      return 1'b0;
+    end
+    if (window_limit_at(now_sampled, tc) >= 0
+        && longint'(frames[oldest].length + 24) * byte_time_model > window_limit_at(now_sampled, tc)) begin
       return 1'b0;
     end
     if (now_sampled - frames[oldest].queued_time < READY_MARGIN_NS) begin

@@ -135,6 +135,97 @@
     return position;
   endfunction
 
+  // Longest time a class is open over at most eight consecutive entries of an era, cyclically
+  localparam int RUN_ENTRIES = 8;
+  localparam longint WINDOW_MARGIN_NS = 64;
+
+  function automatic longint era_window(int era_index, int tc);
+    longint lengths[$];
+    logic [7:0] gates[$];
+    longint entry_begin;
+    longint entry_end;
+    longint longest;
+    longint sum;
+    int count;
+    count = eras[era_index].count;
+    entry_begin = 0;
+    for (int entry = 0; entry < count; entry++) begin
+      if (entry == count - 1) begin
+        entry_end = eras[era_index].cycle_time;
+      end else begin
+        entry_end = entry_begin + longint'(eras[era_index].entries[entry].interval);
+        if (entry_end > eras[era_index].cycle_time) begin
+          entry_end = eras[era_index].cycle_time;
+        end
+      end
+      if (entry_end > entry_begin) begin
+        lengths.push_back(entry_end - entry_begin);
+        gates.push_back(eras[era_index].entries[entry].gates);
+      end
+      if (entry_end == eras[era_index].cycle_time) begin
+        break;
+      end
+      entry_begin = entry_end;
+    end
+    longest = 0;
+    for (int first = 0; first < lengths.size(); first++) begin
+      sum = 0;
+      for (int offset = 0; offset < RUN_ENTRIES; offset++) begin
+        int index;
+        index = (first + offset) % lengths.size();
+        if (!gates[index][tc]) begin
+          break;
+        end
+        sum += lengths[index];
+      end
+      if (sum > longest) begin
+        longest = sum;
+      end
+    end
+    return longest;
+  endfunction
+
+  // A frame of the class whose wire time is over this is dropped at the head; -1 when none is
+  longint era_window_cache[int][8];
+
+  function automatic longint window_limit_at(longint t, int tc);
+    int era_index;
+    longint window;
+    era_index = -1;
+    for (int index = 0; index < eras.size(); index++) begin
+      if (eras[index].start <= t) begin
+        era_index = index;
+      end
+    end
+    if (era_index < 0) begin
+      return -1;
+    end
+    if (!era_window_cache.exists(era_index)) begin
+      for (int tc_index = 0; tc_index < 8; tc_index++) begin
+        era_window_cache[era_index][tc_index] = era_window(era_index, tc_index);
+      end
+    end
+    window = era_window_cache[era_index][tc];
+    if (window == 0) begin
+      return -1;
+    end
+    return (window > WINDOW_MARGIN_NS) ? window - WINDOW_MARGIN_NS : 0;
+  endfunction
+
+  // Mark queued frames that the list in force will drop at the head, once and for good
+  always @(posedge clk) begin
+    if (rst_n && eras.size() != 0 && time_bus.linear_ns[7:0] < 8'(INCREMENT_NS)) begin
+      foreach (frames[id]) begin
+        if (frames[id].queued && !frames[id].sent && !frames[id].window_doomed
+            && window_limit_at(longint'(time_bus.linear_ns), frames[id].tc) >= 0
+            && longint'(frames[id].length + 24) * byte_time_model
+               > window_limit_at(longint'(time_bus.linear_ns), frames[id].tc)) begin
+          frames[id].window_doomed = 1'b1;
+        end
+      end
+    end
+  end
+
   function automatic logic [7:0] model_gates(longint t);
     position_t position;
     if (override_valid && t < override_end) begin

@@ -28,6 +28,7 @@
       tc_quantum[tc] = 1536;
     end
     eras.delete();
+    era_window_cache.delete();
     bank_count[0] = 0;
     bank_count[1] = 0;
     admin_bank_model = 0;
@@ -156,7 +157,10 @@
     if (frames[id].sent) begin
       return 1'b1;
     end
-    return frames[id].oversize_at_entry || frames[id].length > tc_max_length[frames[id].tc];
+    if (frames[id].oversize_at_entry || frames[id].length > tc_max_length[frames[id].tc]) begin
+      return 1'b1;
+    end
+    return frames[id].window_doomed;
   endfunction
 
   // Wait for every frame to leave or be dropped and every cell to come back
@@ -576,6 +580,73 @@
     end
   endtask
 
+  // Frames longer than every window of their class are dropped at the head, and the class flows on
+  task automatic test_window_oversize();
+    gate_entry_t entries[$];
+    int long_frames[$];
+    int short_frames[$];
+    longint expected_drops;
+    mac_mode[0] = 0;
+    mac_mode[1] = 0;
+
+    // Class 2 open for 10 us of each cycle, class 4 over nine entries of 1 us, class 5 never
+    $display("window_oversize: arming a list with a 10 us window for class 2");
+    entries.push_back(entry(10_000, 8'h04, GATE_OP_SET));
+    for (int index = 0; index < 9; index++) begin
+      entries.push_back(entry(1_000, 8'h10, GATE_OP_SET));
+    end
+    entries.push_back(entry(97_000, 8'hC0, GATE_OP_SET));
+    arm_schedule(entries, 125_000, 0);
+    wait_swap();
+    gate_check_enable = 1'b1;
+
+    // The limit of class 2 is 9,936 ns. A frame of 1,220 bytes (9,952 ns) is within the window
+    // but not within the margin, and one of 1,180 bytes (9,632 ns) fits.
+    $display("window_oversize: queueing long and short frames");
+    long_frames.push_back(make_frame(2, 1500, 1'b1, 0));
+    long_frames.push_back(make_frame(2, 1220, 1'b0, longint'(time_bus.linear_ns)));
+    short_frames.push_back(make_frame(2, 1180, 1'b1, 0));
+    for (int index = 0; index < 6; index++) begin
+      short_frames.push_back(make_frame(2, 200 + 50 * index, 1'b1, 0));
+    end
+    // Eight entries of 1 us give class 4 a window of 8 us, though it is open for 9 us
+    long_frames.push_back(make_frame(4, 1000, 1'b1, 0));
+    short_frames.push_back(make_frame(4, 950, 1'b1, 0));
+    short_frames.push_back(make_frame(4, 300, 1'b1, 0));
+    void'(make_frame(5, 100, 1'b1, 0));
+    wait_clocks(150_000);
+
+    foreach (long_frames[index]) begin
+      if (frames[long_frames[index]].sent) begin
+        fail($sformatf("frame %0d longer than its window was sent", long_frames[index]));
+      end
+    end
+    foreach (short_frames[index]) begin
+      if (!frames[short_frames[index]].sent) begin
+        fail($sformatf("frame %0d behind a long frame was not sent", short_frames[index]));
+      end
+    end
+    expected_drops = long_frames.size();
+    if (stat_total(int'(DROP_OVERSIZE)) != expected_drops) begin
+      fail($sformatf("%0d oversize drops counted, %0d expected", stat_total(int'(DROP_OVERSIZE)), expected_drops));
+    end
+
+    // A new list that opens class 5 and widens class 2 lets long frames through
+    $display("window_oversize: swapping to a list with a 20 us window for class 2");
+    entries.delete();
+    entries.push_back(entry(20_000, 8'h24, GATE_OP_SET));
+    entries.push_back(entry(105_000, 8'hD0, GATE_OP_SET));
+    arm_schedule(entries, 125_000, 0);
+    wait_swap();
+    long_frames.delete();
+    long_frames.push_back(make_frame(2, 1500, 1'b1, 0));
+    drain();
+    if (!frames[long_frames[0]].sent) begin
+      fail("frame within the new window was not sent");
+    end
+    final_checks();
+  endtask
+
   // A container waits for its container time even with its gate open
   task automatic test_container_time();
     longint due;
@@ -893,6 +964,7 @@
       "priority": test_priority();
       "long_list": test_long_list();
       "step_armed": test_step_armed();
+      "window_oversize": test_window_oversize();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
