@@ -478,7 +478,9 @@ step in that clock, and no entry advances and no frame starts in it.
   pulses in the clock after ``step_valid`` and ``RESTART_COUNT`` counts it.
   If an armed change's adjusted base time is at or before the new time, the
   change takes effect at once, so ``base_time`` and ``cycle_time`` already
-  hold their new values in the clock of the pulse. During the restart ``gate_state`` and ``hold_request`` keep
+  hold their new values in the clock of the pulse, and ``change_armed``
+  falls in that clock. The packer then swaps its calendar bank without
+  waiting for its own swap time (packer chapter). During the restart ``gate_state`` and ``hold_request`` keep
   their values and no frame starts. The restart takes about 70 clocks, and
   longer when a change is being armed at the same time, because the two
   share the divider.

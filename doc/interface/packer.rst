@@ -137,6 +137,14 @@ counter stops while ``running`` and ``change_armed`` are both low, or while
 ``running`` is high and ``cycle_time`` is 0, and slots that have already fired
 are still built. ``next_cycle_time`` must not be 0.
 
+A slot is built once for each container time. After a ``restart``, every slot
+whose container time is at or before the container time of the last slot
+fired before the restart is passed over without firing. A backward step of
+more than one cycle, which comes after slots up to one lead ahead were
+already built, therefore builds none of them again, and the counter fires
+again from the first slot after the last one built. A forward step passes
+over nothing, because every slot after it lies later.
+
 When ``change_armed`` is high, the counter swaps banks at
 ``next_base_time``. Every slot of the old bank whose time is before
 ``next_base_time`` fires, then, when ``linear_ns`` + ``packing_lead`` reaches
@@ -145,7 +153,11 @@ takes ``next_cycle_time`` and the new bank's cycle 0 starts at
 ``next_base_time``. Old slots at or after ``next_base_time`` never fire. The
 swap happens once per arming, and the counter ignores ``change_armed`` from
 the swap until ``change_armed`` falls. The calendar swap therefore comes one
-lead before the gate list swap. While ``change_armed`` is high, table writes
+lead before the gate list swap. If ``change_armed`` falls while ``running`` is
+high and the counter has not swapped yet, the timer has taken the change
+early, as it does on a forward step past the adjusted base time. The counter
+then swaps banks in that clock, and the ``restart`` that comes with such a
+step starts the new bank's cycles from ``base_time``. While ``change_armed`` is high, table writes
 to that port's calendar and writes to its admin length are refused with
 ``resp_error``.
 
@@ -483,7 +495,10 @@ a stream on both ports, full-container build time with both ports firing
 together, a calendar swap inside a cycle, the first change after reset with
 its slots below the lead firing before ``running`` rises, aging and expiry,
 deficit carry-over, records that do not fit, empty containers, a restart after
-forward and backward steps, refused cells, register and table access with a commit pause,
+forward and backward steps, a backward step of 1.5 cycles after a slot was
+built a lead early (``restart_back_cycle``, each container time built once), a
+forward step past an armed base time (``forward_armed``, the new bank fires
+and the old one stops), refused cells, register and table access with a commit pause,
 reset in mid-traffic followed by a record and a register access in the first
 clock after init, and random traffic with back-pressure on every handshake.
 Place and route and sign-off timing at 333 MHz have not been run for this unit.

@@ -101,6 +101,12 @@ module kgw_packer_calendar
   stream_t             due_stream;
   time_t               due_offset;
   logic                swap_done;
+  logic                swap_missed;
+  logic                fired_any;
+  logic [LINEAR_W-1:0] last_fired;
+  logic                replay_active;
+  logic [LINEAR_W-1:0] replay_limit;
+  logic                replayed;
   logic                armed;
   logic                counting;
 
@@ -149,6 +155,14 @@ module kgw_packer_calendar
 
   // Treat a change as armed until this counter has swapped to it
   assign armed = change_armed && change_seen && !swap_done;
+
+  // The timer can take a change before the counter has swapped to it
+  // A forward step past the adjusted base time makes the timer swap and drop change_armed in
+  // the clock of its restart pulse, so the counter follows with its own bank in that clock.
+  assign swap_missed = change_seen && !change_armed && !swap_done;
+
+  // A slot at or before the last one fired before a restart was built already
+  assign replayed = replay_active && at_or_after(replay_limit, due_time);
 
   // Count while the timer runs or a change is armed
   // The timer raises running only at its gate list swap, a lead after the calendar swap, so the
@@ -225,9 +239,29 @@ module kgw_packer_calendar
       bank_length[1] <= '0;
       slot_index <= '0;
       swap_done <= 1'b0;
+      fired_any <= 1'b0;
+      last_fired <= '0;
+      replay_active <= 1'b0;
+      replay_limit <= '0;
     end else begin
       if (!change_armed) begin
         swap_done <= 1'b0;
+      end
+
+      if (swap_missed) begin
+        operating_bank <= !operating_bank;
+      end
+
+      // Remember the last container time fired, and after a restart skip slots up to it
+      // A backward step of more than a cycle moves the counter back over slots already built.
+      if (fifo_in_valid && fifo_in_ready) begin
+        fired_any <= 1'b1;
+        last_fired <= due_time;
+        replay_active <= 1'b0;
+      end
+      if (restart) begin
+        replay_active <= fired_any;
+        replay_limit <= last_fired;
       end
 
       if (admin_length_write) begin
@@ -298,6 +332,9 @@ module kgw_packer_calendar
           CAL_CHECK: begin
             if (armed && at_or_after(due_time, next_base_held)) begin
               state <= CAL_SWAP_WAIT;
+            end else if (replayed) begin
+              slot_index <= slot_index + 1'b1;
+              state <= CAL_FETCH;
             end else if (shifted_time >= due_time && fifo_in_ready) begin
               slot_index <= slot_index + 1'b1;
               state <= CAL_FETCH;
@@ -439,7 +476,7 @@ module kgw_packer_calendar
   end
 
   // Queue fired slots for the builder
-  assign fifo_in_valid = (state == CAL_CHECK) && counting && !restart
+  assign fifo_in_valid = (state == CAL_CHECK) && counting && !restart && !replayed
                          && !(armed && at_or_after(due_time, next_base_held)) && (shifted_time >= due_time);
   assign fifo_in_data.stream = due_stream;
   assign fifo_in_data.container_time = due_time;

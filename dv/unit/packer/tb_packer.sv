@@ -636,6 +636,11 @@ module tb;
   longint      model_cycle [NUM_PORTS];
   int          model_index [NUM_PORTS];
   bit          model_swapped [NUM_PORTS];
+  bit          model_armed_before [NUM_PORTS];
+  bit          model_fired_any [NUM_PORTS];
+  longint      model_last_fired [NUM_PORTS];
+  bit          model_replay [NUM_PORTS];
+  longint      model_replay_limit [NUM_PORTS];
   fire_t       fires [NUM_STREAMS][$];
   longint      fire_log_edge [$];
   int          fire_log_stream [$];
@@ -656,6 +661,9 @@ module tb;
     model_cycle[port] = period;
     model_index[port] = 0;
     model_running[port] = 1;
+    // Slots up to the last one fired are not built again after a restart
+    model_replay[port] = model_fired_any[port];
+    model_replay_limit[port] = model_last_fired[port];
   endfunction
 
   always @(posedge clk) begin
@@ -664,6 +672,11 @@ module tb;
         longint shifted;
         int guard;
         shifted = linear + timer_lead[port];
+        // A change the timer took before the counter swapped to it swaps the counter's bank too
+        if (model_armed_before[port] && !timer_armed[port] && !model_swapped[port] && timer_running[port]) begin
+          model_bank[port] = 1 - model_bank[port];
+        end
+        model_armed_before[port] = timer_armed[port];
         if (!timer_armed[port]) begin
           model_swapped[port] = 0;
         end
@@ -700,6 +713,10 @@ module tb;
               end
               break;
             end
+            if (model_replay[port] && due <= model_replay_limit[port]) begin
+              model_index[port]++;
+              continue;
+            end
             if (shifted >= due) begin
               fire_t fire;
               fire.port = port;
@@ -710,6 +727,9 @@ module tb;
               fire_log_edge.push_back(edge_count);
               fire_log_stream.push_back(fire.stream);
               fire_log_due.push_back(due);
+              model_fired_any[port] = 1;
+              model_last_fired[port] = due;
+              model_replay[port] = 0;
               model_index[port]++;
               continue;
             end
@@ -967,6 +987,7 @@ module tb;
   int          copies_received;
   longint      build_time_max;
   longint      copy_tail_edge [int][NUM_PORTS];
+  int          copies_by_time [NUM_STREAMS][time_t];
 
   task automatic check_copy(int port, desc_eth_egress_t desc, int cells [$]);
     logic [7:0] frame [$];
@@ -1054,6 +1075,12 @@ module tb;
       end
     end
 
+    if (copies_by_time[stream].exists(desc.container_time)
+        && copies_by_time[stream][desc.container_time] >= $countones(entry.mask)) begin
+      fail($sformatf("stream %0d built twice for container time %0d", stream, desc.container_time));
+    end
+    copies_by_time[stream][desc.container_time]++;
+
     copy_tail_edge[id][port] = edge_count;
     if (edge_count - entry.fire_edge > build_time_max) begin
       build_time_max = edge_count - entry.fire_edge;
@@ -1118,6 +1145,12 @@ module tb;
       timer_restart[port] = 1'b0;
       model_running[port] = 0;
       model_bank[port] = 0;
+      model_armed_before[port] = 0;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        copies_by_time[stream].delete();
+      end
+      model_fired_any[port] = 0;
+      model_replay[port] = 0;
       calendar_length[port][0] = 0;
       calendar_length[port][1] = 0;
     end

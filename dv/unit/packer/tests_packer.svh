@@ -456,6 +456,90 @@
     finish_test();
   endtask
 
+  // A backward step of more than a cycle after a slot was built a lead early builds it once only
+  task automatic test_restart_back_cycle();
+    longint base;
+    longint due;
+    common_setup();
+    default_stream(62, 1);
+    default_stream(63, 1);
+    base = linear + 40_000;
+    program_port(0, 30_000, base, 5_000, '{7_000, 21_000}, '{62, 63});
+    for (int round = 0; round < 3; round++) begin
+      send_record(62, 0, 4, 0);
+      send_record(63, 1, 4, 0);
+      run_clocks(10_000);
+    end
+
+    // Step back 1.5 cycles once the 21 us slot of a cycle has fired but before its time
+    due = base + 4 * 30_000 + 21_000;
+    wait_until(due - 2_000);
+    $display("restart_back_cycle: stepping back 45 us at %0d, 2 us before the slot at %0d", linear, due);
+    @(negedge clk);
+    step_pending = -45_000;
+    @(negedge clk);
+    timer_restart[0] = 1'b1;
+    model_start_port(0, linear + timer_lead[0]);
+    @(negedge clk);
+    timer_restart[0] = 1'b0;
+    for (int round = 0; round < 6; round++) begin
+      send_record(62, 0, 4, 0);
+      send_record(63, 1, 4, 0);
+      run_clocks(10_000);
+    end
+    finish_test();
+  endtask
+
+  // A forward step past an armed base time brings in the new calendar bank with the change
+  task automatic test_forward_armed();
+    longint base;
+    longint next_base;
+    int old_containers;
+    common_setup();
+    for (int stream = 64; stream < 68; stream++) begin
+      default_stream(stream, 1);
+    end
+    base = linear + 40_000;
+    program_port(0, 30_000, base, 5_000, '{7_000, 21_000}, '{64, 65});
+    wait_until(base + 70_000);
+
+    // Arm the second calendar far ahead, as the cycle timer does for a late base time
+    write_slot(0, 0, 4_000, 66);
+    write_slot(0, 1, 18_000, 67);
+    write_calendar_length(0, 2);
+    next_base = base + 20 * 30_000;
+    arm_change(0, 30_000, next_base);
+    run_clocks(5_000);
+
+    // Step past the adjusted base time: the timer swaps and drops change_armed with its restart
+    $display("forward_armed: stepping from %0d to 50 us past the armed base time %0d", linear, next_base);
+    @(negedge clk);
+    step_pending = next_base - linear + 50_000;
+    @(negedge clk);
+    timer_armed[0] = 1'b0;
+    timer_base[0] = next_base;
+    timer_cycle[0] = 30_000;
+    timer_restart[0] = 1'b1;
+    model_start_port(0, linear + timer_lead[0]);
+    @(negedge clk);
+    timer_restart[0] = 1'b0;
+    old_containers = stat_count[STAT_SET_STREAM][64][STAT_CONTAINERS] + stat_count[STAT_SET_STREAM][65][STAT_CONTAINERS];
+    for (int round = 0; round < 6; round++) begin
+      for (int stream = 64; stream < 68; stream++) begin
+        send_record(stream, stream % NUM_CAN, 4, 0);
+      end
+      run_clocks(10_000);
+    end
+    finish_test();
+    if (stat_count[STAT_SET_STREAM][64][STAT_CONTAINERS] + stat_count[STAT_SET_STREAM][65][STAT_CONTAINERS]
+        > old_containers + 2) begin
+      fail("slots of the old calendar bank kept firing after the change was taken");
+    end
+    if (stat_count[STAT_SET_STREAM][66][STAT_CONTAINERS] == 0 || stat_count[STAT_SET_STREAM][67][STAT_CONTAINERS] == 0) begin
+      fail("slots of the new calendar bank did not fire after the change was taken");
+    end
+  endtask
+
   // A refused cell abandons the copy, counts no buffer and frees everything
   task automatic test_no_buffer();
     longint base;
@@ -690,7 +774,7 @@
   endtask
 
   function automatic bit known_test(string name);
-    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "first_change" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random";
+    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "first_change" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random" || name == "restart_back_cycle" || name == "forward_armed";
   endfunction
 
   // Each test runs in its own process
@@ -786,6 +870,22 @@
     wait (test_running);
     if (test_name == "restart") begin
       test_restart();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "restart_back_cycle") begin
+      test_restart_back_cycle();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "forward_armed") begin
+      test_forward_armed();
       test_running = 0;
     end
   end
