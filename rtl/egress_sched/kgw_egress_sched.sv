@@ -61,7 +61,7 @@ module kgw_egress_sched
   logic walk_read;
   logic [8:0] walk_read_addr;
   logic walk_read_grant;
-  logic [GATE_ENTRY_W-1:0] walk_read_data;
+  logic [39:0] walk_read_data;
   logic change_armed_before;
   logic change_taken;
   logic [NUM_TC-1:0] window_check;

@@ -19,7 +19,7 @@ module kgw_egress_sched_gate_list
   input logic walk_read,
   input logic [8:0] walk_read_addr,
   output logic walk_read_grant,
-  output logic [GATE_ENTRY_W-1:0] walk_read_data,
+  output logic [39:0] walk_read_data,
 
   input logic [1:0][8:0] entry_count,
   input logic running,
@@ -176,7 +176,7 @@ module kgw_egress_sched_gate_list
 
   // Let the window walker read when neither the scanner nor a table read does
   assign walk_read_grant = walk_read && !scan_issue && !entry_read;
-  assign walk_read_data = ram_rd_data;
+  assign walk_read_data = ram_rd_data[39:0];
 
   assign ram_rd_en = scan_issue || entry_read || walk_read_grant;
   always_comb begin

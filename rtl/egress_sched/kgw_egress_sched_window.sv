@@ -15,7 +15,7 @@ module kgw_egress_sched_window
   output logic read_valid,
   output logic [8:0] read_addr,
   input logic read_grant,
-  input logic [GATE_ENTRY_W-1:0] read_data,
+  input logic [39:0] read_data,
 
   input logic change_taken,
   output logic [NUM_TC-1:0] window_check,
