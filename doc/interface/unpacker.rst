@@ -136,7 +136,8 @@ with one flit per cell.
      - Value
    * - ``launch_time``
      - Low 32 bits of the container time (bytes 36 to 39, big-endian) plus
-       the stream's latency, modulo 2\ :sup:`32`
+       the stream's latency, modulo 2\ :sup:`32`, plus the time steps of
+       section "Time steps"
    * - ``header.id``
      - Record bytes 4 to 7, big-endian, low 29 bits
    * - ``header.ide``, ``fdf``, ``brs``, ``esi``
@@ -266,13 +267,27 @@ at 2\ :sup:`32`.
 Time steps
 ----------
 
-The unpacker does not change a launch time when the time base steps. A copy
-whose tail flit reached CAN egress before the clock of the step is shifted
-there with the other frames held (CAN egress chapter, section "Time steps"),
-and a copy that arrives later keeps the launch time computed from the
-container time. When a step comes while a container's copies are still being
-made or sent, some of its frames are therefore released the step's offset
-apart from the others.
+A launch time keeps its distance to the time across a step, as the frames
+held in CAN egress do (CAN egress chapter, section "Time steps"), so the
+frames of one container are released together. The unpacker adds to a
+copy's launch time every ``step_offset`` from the clock in which the
+container's launch time is computed up to the clock in which the copy's head
+flit is first offered to the fabric, both included. CAN egress adds the steps
+that come after the copy's tail flit has reached it.
+
+A step that comes while a copy is inside the cell fabric, with its head flit
+offered and its tail flit not yet taken by CAN egress, is added by neither
+unit. That copy is then released the step's offset apart from the other
+frames of its container. Only the copies in transit in the clock of the step
+are affected, at most the four flits of the fabric's sink lane and the flits
+of the copy being sent.
+
+The unit test ``step_fanout`` steps the time by 5,000 ns and by -7,000 ns
+while two containers of 738 one-cell copies are fanned out. Its testbench
+shifts the copies it has already taken as CAN egress does and checks that
+every copy of a container ends at the same launch time, which is the
+container time plus the latency plus the step. The testbench has no cell
+fabric, so the copies in transit described above are not exercised there.
 
 Reset and shared resources
 --------------------------

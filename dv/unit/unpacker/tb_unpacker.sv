@@ -467,8 +467,20 @@ module tb;
   cell_t out_handles[$];
   desc_can_egress_t out_desc;
 
+  // Launch times as CAN egress would hold them: a step shifts every copy whose tail came before it
+  bit step_check;
+  time_t held_launch[int][$];
+  time_t planned_launch[int];
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (time_bus.step_valid) begin
+        foreach (held_launch[container]) begin
+          foreach (held_launch[container][index]) begin
+            held_launch[container][index] += time_bus.step_offset[31:0];
+          end
+        end
+      end
       fabric_out.ready[VC_BEST_EFFORT] <= 1'b1;
       if (fabric_out.valid[VC_BEST_EFFORT]) fail("flit on the best-effort lane");
       if (fabric_out.valid[VC_SCHEDULED] && fabric_out.ready[VC_SCHEDULED]) begin
@@ -503,7 +515,15 @@ module tb;
     alloc_copy_base++;
     copies_seen++;
     total_copies++;
-    if (out_desc !== copy.desc)
+    if (step_check) begin
+      desc_can_egress_t unstepped;
+      unstepped = out_desc;
+      unstepped.launch_time = copy.desc.launch_time;
+      if (unstepped !== copy.desc)
+        fail($sformatf("container %0d channel %0d descriptor %h, expected %h", copy.container, copy.channel, out_desc, copy.desc));
+      held_launch[copy.container].push_back(out_desc.launch_time);
+      planned_launch[copy.container] = copy.desc.launch_time;
+    end else if (out_desc !== copy.desc)
       fail($sformatf("container %0d channel %0d descriptor %h, expected %h", copy.container, copy.channel, out_desc, copy.desc));
     if (out_handles.size() != copy.cells)
       fail($sformatf("container %0d copy in %0d cells, expected %0d", copy.container, out_handles.size(), copy.cells));

@@ -250,6 +250,56 @@ task automatic test_registers();
   run_and_check("registers");
 endtask
 
+// A step during the fan-out of a container shifts all its copies alike
+task automatic step_during_fanout(int copies_before_step, int offset);
+  record_t list[$];
+  int first_copy;
+  for (int r = 0; r < CONTAINER_MAX_RECORDS; r++) list.push_back(random_record(0, 0));
+  while (expected.size() != 0) @(posedge clk);
+  first_copy = copies_seen;
+  queue_container(build_container(9, list));
+  while (copies_seen < first_copy + copies_before_step) @(posedge clk);
+  @(negedge clk);
+  $display("[%0d] stepping %0d ns after %0d copies", cycle, offset, copies_seen - first_copy);
+  time_bus.step_offset = 64'(longint'(offset));
+  time_bus.step_valid = 1'b1;
+  @(negedge clk);
+  time_bus.step_valid = 1'b0;
+  time_bus.step_offset = '0;
+endtask
+
+task automatic test_step_fanout();
+  int offsets[$];
+  int expected_shift;
+  int step_number;
+  write_map(9, 6'b111111, 1'b1, 250000);
+  stall_out = 0;
+  step_check = 1;
+  offsets = '{5000, -7000};
+  foreach (offsets[index]) begin
+    step_during_fanout(200 + 150 * index, offsets[index]);
+  end
+  run_and_check("step_fanout");
+  if (held_launch.size() != offsets.size()) fail($sformatf("%0d containers held, expected %0d", held_launch.size(), offsets.size()));
+  step_number = 0;
+  foreach (held_launch[container]) begin
+    // Copies stay held in CAN egress, so every later step shifts them as well
+    expected_shift = 0;
+    for (int index = step_number; index < offsets.size(); index++) expected_shift += offsets[index];
+    step_number++;
+    if (held_launch[container][0] !== time_t'(planned_launch[container] + expected_shift))
+      fail($sformatf("container %0d released at %0d, expected %0d plus the steps of %0d", container,
+                     held_launch[container][0], planned_launch[container], expected_shift));
+    foreach (held_launch[container][index]) begin
+      if (held_launch[container][index] !== held_launch[container][0])
+        fail($sformatf("container %0d copy %0d released at %0d, its first copy at %0d", container, index,
+                       held_launch[container][index], held_launch[container][0]));
+    end
+    $display("[%0d] container %0d: %0d copies held at launch %0d, planned %0d", cycle, container,
+             held_launch[container].size(), held_launch[container][0], planned_launch[container]);
+  end
+endtask
+
 task automatic run_test();
   case (test_name)
     "smoke": test_smoke();
@@ -263,6 +313,7 @@ task automatic run_test();
     "reset_mid": test_reset_mid();
     "pause_commit": test_pause_commit();
     "registers": test_registers();
+    "step_fanout": test_step_fanout();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
