@@ -362,7 +362,8 @@ first). A class's head frame may start when
 - it is a host frame (``from_host`` = 1), or ``linear_ns[31:0]`` has
   reached its ``container_time`` (wrap-safe comparison);
 - its wire time ends before the class's gate closes (guard band below);
-- its length is within the class's current ``max_length``.
+- its length is within the class's current ``max_length``, and its wire
+  time fits the class's window (see below).
 
 Among the classes of an engine whose head frames may start, the strict
 class with the highest number goes first. When no strict class can start,
@@ -393,6 +394,36 @@ lookahead ends the entry in force at the adjusted base time and continues
 with entry 0 of the new list, so a gate that the new list closes is seen in
 time. After a change is armed, no frame starts for four clocks while the
 lookahead is rebuilt.
+
+Frames longer than every window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame that the guard band can never let through is dropped at the head
+instead of blocking its class. The window of a class is the longest time
+covered by a run of at most eight consecutive entries that all open the
+class, taken over the list in force as it runs (the last entry stretched or
+clipped to the cycle end, entries of zero length and entries past the cycle
+end left out, and a run allowed to continue from the last entry into entry
+0). A run is counted over eight entries at most because that is what the
+lookahead sees. A class that no entry opens is not judged, and its frames
+wait for a list that opens it.
+
+A head frame whose wire time is more than its class's window less 64 ns is
+dropped at the head, whatever its gate, with one ``DROP_OVERSIZE`` event, in
+the same way as a frame above ``max_length``. The 64 ns cover the start
+allowance of the guard band and the clocks from a gate opening to the first
+word. The classes behind the dropped frame go on as usual.
+
+The windows of a list are worked out when its change is armed, by a walk of
+the admin bank that reads one entry every 3 clocks while the lookahead and
+table reads leave the gate RAM free (about 2.4 us for 256 entries), within
+the margin of the arming. They come into force in the clock after
+``change_armed`` falls, and frames waiting at the head across the swap are
+then judged against the new list. Should the swap come before the walk ends,
+which only a forward time step can cause, no frame is dropped by this rule
+until the walk ends, or until the next change if that is armed first. Until
+the first change takes effect every gate is open, and no frame is dropped by
+this rule.
 
 Transmit
 ~~~~~~~~
@@ -447,7 +478,9 @@ step in that clock, and no entry advances and no frame starts in it.
   pulses in the clock after ``step_valid`` and ``RESTART_COUNT`` counts it.
   If an armed change's adjusted base time is at or before the new time, the
   change takes effect at once, so ``base_time`` and ``cycle_time`` already
-  hold their new values in the clock of the pulse. During the restart ``gate_state`` and ``hold_request`` keep
+  hold their new values in the clock of the pulse, and ``change_armed``
+  falls in that clock. The packer then swaps its calendar bank without
+  waiting for its own swap time (packer chapter). During the restart ``gate_state`` and ``hold_request`` keep
   their values and no frame starts. The restart takes about 70 clocks, and
   longer when a change is being armed at the same time, because the two
   share the divider.
@@ -461,10 +494,10 @@ Statistics
    * - Event
      - Counter id
      - Counter set and index
-   * - Container dropped as oversize (entry or head)
+   * - Container dropped as oversize (entry or head, length or window)
      - 19 (``DROP_OVERSIZE``)
      - Stream set, the frame's ``stream``
-   * - Host frame dropped as oversize (entry or head)
+   * - Host frame dropped as oversize (entry or head, length or window)
      - 19 (``DROP_OVERSIZE``)
      - Port set, ``PORT``
    * - Frame started on either interface
@@ -539,6 +572,11 @@ runner does.
      - exact
      - exact on every clock checked
      - ``long_list``
+   * - Frames over the window limit dropped and counted, classes behind them
+       sent
+     - every such frame
+     - every such frame
+     - ``window_oversize``
 
 The model also checks, for every frame, its bytes, its class order, its
 engine, its gate, its guard band and its container time, and that no class
