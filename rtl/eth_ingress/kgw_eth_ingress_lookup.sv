@@ -41,12 +41,8 @@ module kgw_eth_ingress_lookup
   logic grant_lookup;
   logic grant_context;
   logic last_context;
-  logic [63:0] key;
-  // Only the way slot bits of the hashes are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] crc32;
-  logic [31:0] crc32c;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [KEY_W-1:0] key;
+  logic [NUM_CONTEXTS-1:0][NUM_WAYS-1:0][WAY_SLOT_W-1:0] context_slot;
   logic [NUM_WAYS-1:0][WAY_SLOT_W-1:0] way_slot;
 
   logic [NUM_WAYS-1:0] id_enable;
@@ -101,19 +97,30 @@ module kgw_eth_ingress_lookup
     end
   end
 
-  // Hash the chosen key
-  assign key = request_key[grant_context];
+  assign key = request_key[grant_context][KEY_W-1:0];
 
-  kgw_hash u_hash (
-    .key(key),
-    .crc32(crc32),
-    .crc32c(crc32c)
-  );
+  // Hash both contexts' keys and pick the slots after the grant, so that the grant does not
+  // wait in front of the hash on its way to the RAM addresses
+  for (genvar index = 0; index < NUM_CONTEXTS; index++) begin : g_hash
+    // Only the way slot bits of the hashes are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] crc32;
+    logic [31:0] crc32c;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  assign way_slot[0] = crc32[6:0];
-  assign way_slot[1] = crc32[18:12];
-  assign way_slot[2] = crc32c[6:0];
-  assign way_slot[3] = crc32c[18:12];
+    kgw_hash u_hash (
+      .key(request_key[index]),
+      .crc32(crc32),
+      .crc32c(crc32c)
+    );
+
+    assign context_slot[index][0] = crc32[6:0];
+    assign context_slot[index][1] = crc32[18:12];
+    assign context_slot[index][2] = crc32c[6:0];
+    assign context_slot[index][3] = crc32c[18:12];
+  end
+
+  assign way_slot = context_slot[grant_context];
 
   // Identification RAMs, one per way
   assign written_filter = '{
@@ -230,7 +237,7 @@ module kgw_eth_ingress_lookup
 
   always_ff @(posedge clk) begin
     stage1_context <= grant_context;
-    stage1_key <= key[KEY_W-1:0];
+    stage1_key <= key;
     stage1_filter <= table_filter;
     stage1_read <= !table_write;
     stage1_way <= table_index[8:7];
