@@ -7,6 +7,7 @@ import heapq
 import json
 import os
 import pathlib
+import shutil
 import signal
 import subprocess
 import sys
@@ -19,6 +20,10 @@ TIMES = BUILD / "times.json"
 # Seconds assumed for a test that has no recorded time, so that top-level tests start first
 DEFAULT_SECONDS = {"top": 600.0}
 UNIT_DEFAULT_SECONDS = 10.0
+
+# Generated .cpp files are compiled in this many groups, whatever the cores, so that a mutant's copy
+# compiles the same files as the build it was copied from and finds them in the compiler cache
+OUTPUT_GROUPS = 4
 
 
 class Test:
@@ -66,17 +71,25 @@ def read_tests(build, folder):
     return tests
 
 
-def run_limited(command, log_path, timeout):
+def run_limited(command, log_path, timeout, env=None):
     """Run a command in its own process group, log its output, kill it at the time limit."""
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         try:
             return process.wait(timeout=timeout), False
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None, True
+
+
+def compiler_environment():
+    """Compile through ccache where it is installed, unless OBJCACHE says otherwise."""
+    env = dict(os.environ)
+    if "OBJCACHE" not in env and shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+    return env
 
 
 def build(name, folder, timeout, cores):
@@ -86,10 +99,11 @@ def build(name, folder, timeout, cores):
         "verilator", "--binary", "--assert", "--timing", "-j", str(cores), "-Wno-fatal",
         "--top-module", "tb", "-f", str((folder / "files.f").relative_to(ROOT)),
         "+define+KGW_SIM", "--x-assign", "unique", "--x-initial", "unique",
+        "--output-groups", str(OUTPUT_GROUPS),
         "--Mdir", str(out.relative_to(ROOT)), "-o", "Vtb",
     ]
     start = time.time()
-    code, timed_out = run_limited(command, out / "build.log", timeout)
+    code, timed_out = run_limited(command, out / "build.log", timeout, compiler_environment())
     if timed_out:
         return False, f"build timed out after {timeout} s", time.time() - start
     if code != 0:
