@@ -185,8 +185,11 @@ class Scheduler:
 
 
 def build_cores(name, builds, jobs):
-    """The top-level build, or a build run alone, gets half the machine, any other build two cores."""
-    if name == "top" or builds == 1:
+    """The top-level build, which leads to the longest tests, gets the whole machine, and a build run
+    alone half of it; any other build gets two cores."""
+    if name == "top":
+        return jobs
+    if builds == 1:
         return max(1, jobs // 2)
     return min(2, jobs)
 
