@@ -926,6 +926,8 @@ module tb;
   `include "tests/swap_close.sv"
   `include "tests/time_backward.sv"
   `include "tests/time_forward.sv"
+  `include "tests/time_back_cycle.sv"
+  `include "tests/time_forward_armed.sv"
   `include "tests/live_change.sv"
   `include "tests/oversize.sv"
   `include "tests/host_sched.sv"
@@ -994,6 +996,8 @@ module tb;
   `KGW_TEST(swap_close)
   `KGW_TEST(time_backward)
   `KGW_TEST(time_forward)
+  `KGW_TEST(time_back_cycle)
+  `KGW_TEST(time_forward_armed)
   `KGW_TEST(live_change)
   `KGW_TEST(oversize)
   `KGW_TEST(preempt_bulk)
