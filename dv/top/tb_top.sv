@@ -930,6 +930,7 @@ module tb;
   `include "tests/time_forward_armed.sv"
   `include "tests/live_change.sv"
   `include "tests/oversize.sv"
+  `include "tests/oversize_window.sv"
   `include "tests/host_sched.sv"
   `include "tests/local_forward.sv"
   `include "tests/egress_store_full.sv"
@@ -1000,6 +1001,7 @@ module tb;
   `KGW_TEST(time_forward_armed)
   `KGW_TEST(live_change)
   `KGW_TEST(oversize)
+  `KGW_TEST(oversize_window)
   `KGW_TEST(preempt_bulk)
   `KGW_TEST(swap_held)
   `KGW_TEST(dwrr_shares)
