@@ -9,8 +9,8 @@ int host_bulk_scanned[PORTS];
 byte unsigned host_bulk_frames[PORTS][$][$];
 int host_bulk_class[PORTS][$];
 
-// Message that carries one Ethernet frame from the host to one port and class, as the host port chapter
-// gives it: a header word of type 1, then the frame bytes from beat 1 with tkeep on the last beat
+// Message that carries one Ethernet frame from the host to one port and class: a header word of type 1,
+// then the frame bytes from beat 1 with tkeep on the last beat
 function automatic bit host_frame_message(int port, int tc, byte unsigned frame[$], ref byte unsigned message[$]);
   bit [31:0] header = '0;
   if (frame.size() < 14 || frame.size() > 1522) begin
