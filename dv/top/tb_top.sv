@@ -926,8 +926,11 @@ module tb;
   `include "tests/swap_close.sv"
   `include "tests/time_backward.sv"
   `include "tests/time_forward.sv"
+  `include "tests/time_back_cycle.sv"
+  `include "tests/time_forward_armed.sv"
   `include "tests/live_change.sv"
   `include "tests/oversize.sv"
+  `include "tests/oversize_window.sv"
   `include "tests/host_sched.sv"
   `include "tests/local_forward.sv"
   `include "tests/egress_store_full.sv"
@@ -994,8 +997,11 @@ module tb;
   `KGW_TEST(swap_close)
   `KGW_TEST(time_backward)
   `KGW_TEST(time_forward)
+  `KGW_TEST(time_back_cycle)
+  `KGW_TEST(time_forward_armed)
   `KGW_TEST(live_change)
   `KGW_TEST(oversize)
+  `KGW_TEST(oversize_window)
   `KGW_TEST(preempt_bulk)
   `KGW_TEST(swap_held)
   `KGW_TEST(dwrr_shares)
