@@ -156,8 +156,12 @@ the swap until ``change_armed`` falls. The calendar swap therefore comes one
 lead before the gate list swap. If ``change_armed`` falls while ``running`` is
 high and the counter has not swapped yet, the timer has taken the change
 early, as it does on a forward step past the adjusted base time. The counter
-then swaps banks in that clock, and the ``restart`` that comes with such a
-step starts the new bank's cycles from ``base_time``. While ``change_armed`` is high, table writes
+then keeps the change, with the ``next_base_time`` and ``next_cycle_time`` of
+that clock, as if ``change_armed`` were still high. It fires the old slots
+due before that base time and swaps there as described above. If a
+``restart`` comes in that clock or before the swap, as it does after a step
+longer than a cycle, the counter swaps banks with the restart instead, and
+the restart starts the new bank's cycles from ``base_time``. While ``change_armed`` is high, table writes
 to that port's calendar and writes to its admin length are refused with
 ``resp_error``.
 
@@ -497,8 +501,10 @@ its slots below the lead firing before ``running`` rises, aging and expiry,
 deficit carry-over, records that do not fit, empty containers, a restart after
 forward and backward steps, a backward step of 1.5 cycles after a slot was
 built a lead early (``restart_back_cycle``, each container time built once), a
-forward step past an armed base time (``forward_armed``, the new bank fires
-and the old one stops), refused cells, register and table access with a commit pause,
+forward step past an armed base time, longer than a cycle
+(``forward_armed``) and shorter than a cycle with the timer swapping first
+(``forward_armed_short``), after which the new bank fires and the old one
+stops, refused cells, register and table access with a commit pause,
 reset in mid-traffic followed by a record and a register access in the first
 clock after init, and random traffic with back-pressure on every handshake.
 Place and route and sign-off timing at 333 MHz have not been run for this unit.

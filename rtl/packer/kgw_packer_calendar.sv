@@ -102,6 +102,12 @@ module kgw_packer_calendar
   time_t               due_offset;
   logic                swap_done;
   logic                swap_missed;
+  logic                change_pending;
+  logic [LINEAR_W-1:0] pending_base;
+  logic [31:0]         pending_cycle_time;
+  logic                swap_armed;
+  logic [LINEAR_W-1:0] swap_base;
+  logic [31:0]         swap_cycle_time;
   logic                fired_any;
   logic [LINEAR_W-1:0] last_fired;
   logic                replay_active;
@@ -157,9 +163,13 @@ module kgw_packer_calendar
   assign armed = change_armed && change_seen && !swap_done;
 
   // The timer can take a change before the counter has swapped to it
-  // A forward step past the adjusted base time makes the timer swap and drop change_armed in
-  // the clock of its restart pulse, so the counter follows with its own bank in that clock.
-  assign swap_missed = change_seen && !change_armed && !swap_done;
+  // A forward step past the adjusted base time makes the timer swap and drop change_armed early.
+  // With a restart the counter swaps banks in that clock. Without one the counter keeps the
+  // change pending, fires the old slots due before the base time and swaps there as usual.
+  assign swap_missed = change_seen && !change_armed && !swap_done && running;
+  assign swap_armed = armed || change_pending;
+  assign swap_base = change_pending ? pending_base : next_base_held;
+  assign swap_cycle_time = change_pending ? pending_cycle_time : next_cycle_time;
 
   // A slot at or before the last one fired before a restart was built already
   assign replayed = replay_active && at_or_after(replay_limit, due_time);
@@ -239,6 +249,7 @@ module kgw_packer_calendar
       bank_length[1] <= '0;
       slot_index <= '0;
       swap_done <= 1'b0;
+      change_pending <= 1'b0;
       fired_any <= 1'b0;
       last_fired <= '0;
       replay_active <= 1'b0;
@@ -248,8 +259,13 @@ module kgw_packer_calendar
         swap_done <= 1'b0;
       end
 
-      if (swap_missed) begin
+      if ((swap_missed || change_pending) && restart) begin
         operating_bank <= !operating_bank;
+        change_pending <= 1'b0;
+      end else if (swap_missed) begin
+        change_pending <= 1'b1;
+        pending_base <= next_base_held;
+        pending_cycle_time <= next_cycle_time;
       end
 
       // Remember the last container time fired, and after a restart skip slots up to it
@@ -330,7 +346,7 @@ module kgw_packer_calendar
           end
 
           CAL_CHECK: begin
-            if (armed && at_or_after(due_time, next_base_held)) begin
+            if (swap_armed && at_or_after(due_time, swap_base)) begin
               state <= CAL_SWAP_WAIT;
             end else if (replayed) begin
               slot_index <= slot_index + 1'b1;
@@ -346,7 +362,7 @@ module kgw_packer_calendar
           end
 
           CAL_NEXT_CYCLE: begin
-            if (armed && at_or_after(next_start, next_base_held)) begin
+            if (swap_armed && at_or_after(next_start, swap_base)) begin
               state <= CAL_SWAP_WAIT;
             end else if (shifted_time >= cycle_start) begin
               slot_index <= '0;
@@ -355,11 +371,12 @@ module kgw_packer_calendar
           end
 
           CAL_SWAP_WAIT: begin
-            if (!armed) begin
+            if (!swap_armed) begin
               state <= CAL_FETCH;
-            end else if (at_or_after(shifted_time, next_base_held)) begin
+            end else if (at_or_after(shifted_time, swap_base)) begin
               operating_bank <= !operating_bank;
               swap_done <= 1'b1;
+              change_pending <= 1'b0;
               slot_index <= '0;
               state <= CAL_FETCH;
             end
@@ -458,15 +475,15 @@ module kgw_packer_calendar
       end
 
       CAL_NEXT_CYCLE: begin
-        if (!(armed && at_or_after(next_start, next_base_held)) && shifted_time >= cycle_start) begin
+        if (!(swap_armed && at_or_after(next_start, swap_base)) && shifted_time >= cycle_start) begin
           cycle_start <= next_start;
         end
       end
 
       CAL_SWAP_WAIT: begin
-        if (armed && at_or_after(shifted_time, next_base_held)) begin
-          cycle_start <= next_base_held;
-          own_cycle_time <= next_cycle_time;
+        if (swap_armed && at_or_after(shifted_time, swap_base)) begin
+          cycle_start <= swap_base;
+          own_cycle_time <= swap_cycle_time;
         end
       end
 
@@ -477,7 +494,7 @@ module kgw_packer_calendar
 
   // Queue fired slots for the builder
   assign fifo_in_valid = (state == CAL_CHECK) && counting && !restart && !replayed
-                         && !(armed && at_or_after(due_time, next_base_held)) && (shifted_time >= due_time);
+                         && !(swap_armed && at_or_after(due_time, swap_base)) && (shifted_time >= due_time);
   assign fifo_in_data.stream = due_stream;
   assign fifo_in_data.container_time = due_time;
 

@@ -637,6 +637,9 @@ module tb;
   int          model_index [NUM_PORTS];
   bit          model_swapped [NUM_PORTS];
   bit          model_armed_before [NUM_PORTS];
+  bit          model_pending [NUM_PORTS];
+  longint      model_pending_base [NUM_PORTS];
+  longint      model_pending_cycle [NUM_PORTS];
   bit          model_fired_any [NUM_PORTS];
   longint      model_last_fired [NUM_PORTS];
   bit          model_replay [NUM_PORTS];
@@ -672,9 +675,16 @@ module tb;
         longint shifted;
         int guard;
         shifted = linear + timer_lead[port];
-        // A change the timer took before the counter swapped to it swaps the counter's bank too
+        // A change the timer took before the counter swapped to it: swap with a restart, else
+        // keep it pending until the counter reaches the base time
         if (model_armed_before[port] && !timer_armed[port] && !model_swapped[port] && timer_running[port]) begin
+          model_pending[port] = 1;
+          model_pending_base[port] = timer_next_base[port];
+          model_pending_cycle[port] = timer_next_cycle[port];
+        end
+        if (model_pending[port] && timer_restart[port]) begin
           model_bank[port] = 1 - model_bank[port];
+          model_pending[port] = 0;
         end
         model_armed_before[port] = timer_armed[port];
         if (!timer_armed[port]) begin
@@ -695,19 +705,24 @@ module tb;
         guard = 0;
         while (model_running[port] && guard < 64) begin
           bit armed;
+          longint next_base;
+          longint next_cycle;
           int bank;
           guard++;
-          armed = timer_armed[port] && !model_swapped[port];
+          armed = (timer_armed[port] && !model_swapped[port]) || model_pending[port];
+          next_base = model_pending[port] ? model_pending_base[port] : timer_next_base[port];
+          next_cycle = model_pending[port] ? model_pending_cycle[port] : timer_next_cycle[port];
           bank = model_bank[port];
           if (model_index[port] < calendar_length[port][bank]) begin
             longint due;
             due = model_start[port] + calendar_offset[port][bank][model_index[port]];
-            if (armed && due >= timer_next_base[port]) begin
-              if (shifted >= timer_next_base[port]) begin
+            if (armed && due >= next_base) begin
+              if (shifted >= next_base) begin
                 model_bank[port] = 1 - bank;
                 model_swapped[port] = 1;
-                model_start[port] = timer_next_base[port];
-                model_cycle[port] = timer_next_cycle[port];
+                model_pending[port] = 0;
+                model_start[port] = next_base;
+                model_cycle[port] = next_cycle;
                 model_index[port] = 0;
                 continue;
               end
@@ -737,12 +752,13 @@ module tb;
           end else begin
             longint next_start;
             next_start = model_start[port] + model_cycle[port];
-            if (armed && next_start >= timer_next_base[port]) begin
-              if (shifted >= timer_next_base[port]) begin
+            if (armed && next_start >= next_base) begin
+              if (shifted >= next_base) begin
                 model_bank[port] = 1 - bank;
                 model_swapped[port] = 1;
-                model_start[port] = timer_next_base[port];
-                model_cycle[port] = timer_next_cycle[port];
+                model_pending[port] = 0;
+                model_start[port] = next_base;
+                model_cycle[port] = next_cycle;
                 model_index[port] = 0;
                 continue;
               end
@@ -1146,6 +1162,7 @@ module tb;
       model_running[port] = 0;
       model_bank[port] = 0;
       model_armed_before[port] = 0;
+      model_pending[port] = 0;
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         copies_by_time[stream].delete();
       end

@@ -540,6 +540,44 @@
     end
   endtask
 
+  // A forward step shorter than a cycle past an armed base time, with the timer swapping first
+  task automatic test_forward_armed_short();
+    longint base;
+    longint next_base;
+    common_setup();
+    for (int stream = 64; stream < 68; stream++) begin
+      default_stream(stream, 1);
+    end
+    base = linear + 40_000;
+    program_port(0, 30_000, base, 5_000, '{7_000, 21_000}, '{64, 65});
+    wait_until(base + 70_000);
+    write_slot(0, 0, 4_000, 66);
+    write_slot(0, 1, 18_000, 67);
+    write_calendar_length(0, 2);
+    next_base = base + 20 * 30_000;
+    arm_change(0, 30_000, next_base);
+
+    // Step 30 us from 25 us before the base time; the timer swaps three clocks later
+    wait_until(next_base - 25_000);
+    $display("forward_armed_short: stepping 30 us from %0d past the armed base time %0d", linear, next_base);
+    @(negedge clk);
+    step_pending = 30_000;
+    repeat (3) @(negedge clk);
+    timer_armed[0] = 1'b0;
+    timer_base[0] = next_base;
+    timer_cycle[0] = 30_000;
+    for (int round = 0; round < 6; round++) begin
+      for (int stream = 64; stream < 68; stream++) begin
+        send_record(stream, stream % NUM_CAN, 4, 0);
+      end
+      run_clocks(10_000);
+    end
+    finish_test();
+    if (stat_count[STAT_SET_STREAM][66][STAT_CONTAINERS] == 0 || stat_count[STAT_SET_STREAM][67][STAT_CONTAINERS] == 0) begin
+      fail("slots of the new calendar bank did not fire after the change was taken");
+    end
+  endtask
+
   // A refused cell abandons the copy, counts no buffer and frees everything
   task automatic test_no_buffer();
     longint base;
@@ -774,7 +812,7 @@
   endtask
 
   function automatic bit known_test(string name);
-    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "first_change" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random" || name == "restart_back_cycle" || name == "forward_armed";
+    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "first_change" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random" || name == "restart_back_cycle" || name == "forward_armed" || name == "forward_armed_short";
   endfunction
 
   // Each test runs in its own process
@@ -886,6 +924,14 @@
     wait (test_running);
     if (test_name == "forward_armed") begin
       test_forward_armed();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "forward_armed_short") begin
+      test_forward_armed_short();
       test_running = 0;
     end
   end
