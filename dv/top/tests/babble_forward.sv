@@ -29,7 +29,8 @@ task automatic test_babble_forward();
   u_can.bus[2].start();
   u_can.bus[3].start();
 
-  for (longint t = 250_000; t <= run_ns; t += 200_000) begin
+  // Run the full 800 us, so that 0x100 is handed over six times and the cap of 4 is passed
+  for (longint t = 200_000; t <= run_ns; t += 200_000) begin
     wait_ns(200_000);
     $display("babble_forward: %0d us, channel 1 load %0.1f%%, %0d sent on channel 3, %0d held and %0d dropped for channel 1",
              t / 1000, u_can.bus[1].load_percent(), egress_model.delivered[3], egress_model.held_count(1),
