@@ -9,35 +9,38 @@ task automatic test_can_egress_order();
   can_node blocker;
   longint start_ns;
   real sim_offset;
-  $display("can_egress_order: 40 frames for channel 2 in three containers with mixed IDs and launch times,");
+  $display("can_egress_order: 32 frames for channel 2 in three containers with mixed IDs and launch times,");
   $display("can_egress_order: a bus held by a lower ID so that frames wait in the controller, and stale statuses");
   bring_up();
   rx_start();
 
-  // A node with ID 0x001 takes the bus of channel 2 from 40 us to 150 us after the first launch
+  // A node with ID 0x001 takes the bus of channel 2 from 10 us before the first launch to 150 us after it.
+  // It must hold the bus before the first launch, so that the first frame waits in the controller instead of
+  // going on the bus, and its frames must be short against the window, so that it holds the bus throughout.
   start_ns = rx_linear + 100000;
   sim_offset = $realtime - real'(rx_linear);
   blocker = u_can.bus[channel].add_babbler(29'h001, 1'b0, 1'b0, 8);
-  blocker.start_ns = sim_offset + real'(start_ns + 40000) - $realtime;
+  blocker.start_ns = sim_offset + real'(start_ns - 10000) - $realtime;
   blocker.stop_ns = sim_offset + real'(start_ns + 150000);
-  rx_start_buses();
+  rx_start_buses(4.0e6, 8.0e6);
   start_capture(0);
   start_capture(1);
   rx_sync_lanes();
   rx_stream(stream, 6'(1 << channel), 0);
   table_commit();
 
+  // At most 32 frames are held at once, so that every one of them is in the sorted queue.
   // Container 1 launches at start_ns with high IDs, container 2 at start_ns + 60 us with lower IDs,
   // container 3 at start_ns + 30 us with a mix, then single frames while the bus is held
   begin
     ref_frame records[$];
     ref_container container;
-    for (int i = 0; i < 16; i++) records.push_back(rx_random_record(high_ids));
+    for (int i = 0; i < 12; i++) records.push_back(rx_random_record(high_ids));
     container = rx_container(stream, 16'd1, start_ns, records);
     rx_send(0, container.bytes);
     wait_ns(8000);
     records.delete();
-    for (int i = 0; i < 12; i++) records.push_back(rx_random_record(low_ids));
+    for (int i = 0; i < 8; i++) records.push_back(rx_random_record(low_ids));
     container = rx_container(stream, 16'd2, start_ns + 60000, records);
     rx_send(1, container.bytes);
     wait_ns(8000);
