@@ -25,6 +25,7 @@ longint           rx_linear;
 longint           rx_monotonic;
 bit               rx_time_started;
 int               rx_discarded[PORTS][2];
+longint           rx_first_ns[PORTS][2];
 int               rx_id_used[PORTS][int];
 
 // Time, Ethernet receive pins and CAN transmit pins into the receive model
@@ -86,6 +87,7 @@ function automatic void rx_lane(int p, int lane);
   logic user = lane ? eth_rx_preempt_tuser[p] : eth_rx_express_tuser[p];
   kgw_rx_pkg::rx_received frame;
   if (valid !== 1'b1 || ready !== 1'b1) return;
+  if (rx_bytes[p][lane].size() == 0) rx_first_ns[p][lane] = rx_linear;
   for (int j = 0; j < 4; j++) if (last !== 1'b1 || keep[j] === 1'b1) rx_bytes[p][lane].push_back(data[8*j+:8]);
   if (last !== 1'b1) return;
   if (!rx_synced[p][lane]) begin
@@ -101,6 +103,7 @@ function automatic void rx_lane(int p, int lane);
   frame.lane = lane;
   frame.data = rx_bytes[p][lane];
   frame.mac_error = (user === 1'b1);
+  frame.first_ns = rx_first_ns[p][lane];
   frame.end_ns = rx_linear;
   frame.end_clock = time_track.clock;
   frame.monotonic_ns = rx_monotonic;
@@ -308,8 +311,73 @@ function automatic int rx_delivered(int channel);
   return rx.delivered[channel].size();
 endfunction
 
+// Frames for the host against host_out, in order per port and context, with their ingress timestamps
+function automatic void rx_check_host();
+  kgw_rx_pkg::rx_received wanted[PORTS][2][$];
+  int next_index[PORTS][2];
+  int matched = 0;
+  foreach (rx.to_host[i]) wanted[rx.to_host[i].port][rx.to_host[i].lane].push_back(rx.to_host[i]);
+  foreach (host.received[m]) begin
+    byte unsigned got[$] = host.received[m].data;
+    byte unsigned want[$];
+    kgw_ref_host_pkg::ref_host_received expected;
+    kgw_rx_pkg::rx_received frame;
+    kgw_ref_host_pkg::ptp_time stamp;
+    int p;
+    int lane;
+    if (got.size() < 4 || got[0][3:0] != 4'(kgw_ref_host_pkg::HOST_TYPE_RECEIVED)) begin
+      error($sformatf("host_out message %0d of %0d bytes is not a received frame", m, got.size()));
+      continue;
+    end
+    p = int'(got[0][4]);
+    lane = int'(got[0][5]);
+    if (next_index[p][lane] >= wanted[p][lane].size()) begin
+      error($sformatf("host_out message %0d: unexpected frame of port %0d context %0d, %0d bytes", m, p, lane,
+                      got.size()));
+      continue;
+    end
+    frame = wanted[p][lane][next_index[p][lane]++];
+
+    // Build the expected message as bytes in lane order
+    stamp = new(frame.first_ns);
+    expected = new();
+    expected.port = p;
+    expected.preemptable = lane[0];
+    expected.data = frame.data;
+    expected.stamp = stamp;
+    begin
+      kgw_ref_host_pkg::host_message_words words = expected.message();
+      for (int w = 0; w < 4; w++) for (int j = 0; j < 4; j++) want.push_back(words.words[w][8*j+:8]);
+      foreach (frame.data[k]) want.push_back(frame.data[k]);
+    end
+    if (!rx_same_host_bytes(want, got)) begin
+      error($sformatf("host_out frame %0d of port %0d context %0d differs from the model: %0d bytes, header 0x%02h%02h%02h%02h, stamp %0d ns, expected %0d bytes, stamp %0d ns",
+                      next_index[p][lane] - 1, p, lane, got.size(), got[3], got[2], got[1], got[0],
+                      (got.size() >= 8) ? {got[7], got[6], got[5], got[4]} : 0, want.size(), stamp.nanos));
+    end else begin
+      matched++;
+    end
+  end
+  for (int p = 0; p < PORTS; p++) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (next_index[p][lane] != wanted[p][lane].size()) begin
+        error($sformatf("port %0d context %0d: %0d frames for the host, %0d on host_out", p, lane,
+                        wanted[p][lane].size(), next_index[p][lane]));
+      end
+    end
+  end
+  $display("tb: %0d frames for the host expected, %0d matched on host_out", rx.to_host.size(), matched);
+endfunction
+
+function automatic bit rx_same_host_bytes(byte unsigned a[$], byte unsigned b[$]);
+  if (a.size() != b.size()) return 1'b0;
+  foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
 // Fold the model's findings into the test result
 task automatic rx_finish();
+  rx_check_host();
   $display("tb: receive model: %0d containers passed, %0d discarded, %0d copies, %0d late, %0d offers timed exactly",
            rx.containers_passed, rx.containers_discarded, rx.copies_queued, rx.late_count, rx.offers_timed);
   $display("tb: receive model: FRER %0d passed, %0d discarded, %0d rogue; %0d model errors, %0d open outcomes",

@@ -285,6 +285,7 @@ package kgw_rx_pkg;
     int           lane;
     byte unsigned data[$];
     bit           mac_error;
+    longint       first_ns;
     longint       end_ns;
     longint       end_clock;
     longint       monotonic_ns;
@@ -434,6 +435,7 @@ package kgw_rx_pkg;
     int            serial;
     rx_tx_entry    delivered[NUM_CAN][$];
     rx_tx_entry    unpacked[int][$];
+    rx_received    to_host[$];
     int            offers_timed;
     int            aborts_seen[NUM_CAN];
     int            frer_verdicts[3];
@@ -450,6 +452,7 @@ package kgw_rx_pkg;
       foreach (frer[s]) frer[s] = new();
       foreach (map[s]) map[s] = new();
       buffer = new();
+      to_host.delete();
       containers_passed = 0;
       containers_discarded = 0;
       copies_queued = 0;
@@ -546,10 +549,12 @@ package kgw_rx_pkg;
       else if (stream < 0) reason = DROP_FILTERED;
       if (host_frame) begin
         account = ACCOUNT_PORT_TO_HOST;
-        if (!buffer.allocate_frame(account, cells, cell_kinds)) reason = DROP_NO_BUFFER;
-        else reason = DROP_NO_HOST;
+        if (!buffer.allocate_frame(account, cells, cell_kinds)) begin
+          drop(frame, -1, DROP_NO_BUFFER);
+          return;
+        end
         buffer.release_frame(account, cell_kinds);
-        drop(frame, -1, reason);
+        send_to_host(frame);
         return;
       end
       if (reason != DROP_NONE) begin
@@ -596,11 +601,17 @@ package kgw_rx_pkg;
       // Step 12 and the unpacker
       if (!filter.container) begin
         buffer.release_frame(account, cell_kinds);
-        drop(frame, stream, DROP_NO_HOST);
+        send_to_host(frame);
         return;
       end
       unpack(frame, stream);
       buffer.release_frame(account, cell_kinds);
+    endfunction
+
+    // A host frame goes out on host_out in the order it reached the host port, per port and context
+    function void send_to_host(rx_received frame);
+      to_host.push_back(frame);
+      if (verbose > 1) note($sformatf("port %0d frame of %0d bytes sent to the host", frame.port, frame.data.size()));
     endfunction
 
     function void drop(rx_received frame, int stream, int reason);
