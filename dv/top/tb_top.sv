@@ -949,6 +949,7 @@ module tb;
   `include "tests/can_egress_order.sv"
   `include "tests/time_step.sv"
   `include "tests/rx_reset.sv"
+  `include "tests/time_step_fanout.sv"
   `include "host_env.sv"
   `include "tests/host_bulk.sv"
   `include "tests/packing_bulk.sv"
@@ -1020,6 +1021,7 @@ module tb;
   `KGW_TEST(frer_drop_order)
   `KGW_TEST(can_egress_order)
   `KGW_TEST(time_step)
+  `KGW_TEST(time_step_fanout)
   `KGW_TEST(rx_reset)
   `KGW_TEST(host_bulk)
   `KGW_TEST(packing_bulk)
