@@ -137,13 +137,14 @@ counter stops while ``running`` and ``change_armed`` are both low, or while
 ``running`` is high and ``cycle_time`` is 0, and slots that have already fired
 are still built. ``next_cycle_time`` must not be 0.
 
-A slot is built once for each container time. After a ``restart``, every slot
-whose container time is at or before the container time of the last slot
-fired before the restart is passed over without firing. A backward step of
-more than one cycle, which comes after slots up to one lead ahead were
-already built, therefore builds none of them again, and the counter fires
-again from the first slot after the last one built. A forward step passes
-over nothing, because every slot after it lies later.
+A slot that was built a lead early is not built again. After a ``restart``,
+every slot whose container time is after ``linear_ns`` of the clock before
+the step and at or before the container time of the last slot fired before
+the restart is passed over without firing. Those containers are still
+waiting at the egress for their time, which is still to come after a
+backward step of more than one cycle. Slots whose time had already passed
+before such a step come round again in the new time and fire as usual. A
+forward step passes over nothing, because every slot after it lies later.
 
 When ``change_armed`` is high, the counter swaps banks at
 ``next_base_time``. Every slot of the old bank whose time is before
@@ -500,7 +501,8 @@ together, a calendar swap inside a cycle, the first change after reset with
 its slots below the lead firing before ``running`` rises, aging and expiry,
 deficit carry-over, records that do not fit, empty containers, a restart after
 forward and backward steps, a backward step of 1.5 cycles after a slot was
-built a lead early (``restart_back_cycle``, each container time built once), a
+built a lead early (``restart_back_cycle``, that slot not built again and the
+slots whose time had passed built again), a
 forward step past an armed base time, longer than a cycle
 (``forward_armed``) and shorter than a cycle with the timer swapping first
 (``forward_armed_short``), after which the new bank fires and the old one

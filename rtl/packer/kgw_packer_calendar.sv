@@ -112,6 +112,8 @@ module kgw_packer_calendar
   logic [LINEAR_W-1:0] last_fired;
   logic                replay_active;
   logic [LINEAR_W-1:0] replay_limit;
+  logic [LINEAR_W-1:0] replay_floor;
+  logic [LINEAR_W-1:0] linear_before;
   logic                replayed;
   logic                armed;
   logic                counting;
@@ -151,7 +153,9 @@ module kgw_packer_calendar
     end
   end
 
+  // The time before a step is the later of the last two held times
   always_ff @(posedge clk) begin
+    linear_before <= linear_held;
     linear_held <= linear_ns;
     linear_held_up <= linear_ns[LINEAR_W-1:HALF_W] + 1'b1;
     lead_held <= packing_lead;
@@ -171,8 +175,10 @@ module kgw_packer_calendar
   assign swap_base = change_pending ? pending_base : next_base_held;
   assign swap_cycle_time = change_pending ? pending_cycle_time : next_cycle_time;
 
-  // A slot at or before the last one fired before a restart was built already
-  assign replayed = replay_active && at_or_after(replay_limit, due_time);
+  // A slot after the time before the step and at or before the last one fired was built already
+  // and still waits at the egress, so it is not built again. Slots whose time had passed before
+  // a backward step come round again in the new time and fire.
+  assign replayed = replay_active && at_or_after(replay_limit, due_time) && !at_or_after(replay_floor, due_time);
 
   // Count while the timer runs or a change is armed
   // The timer raises running only at its gate list swap, a lead after the calendar swap, so the
@@ -254,6 +260,7 @@ module kgw_packer_calendar
       last_fired <= '0;
       replay_active <= 1'b0;
       replay_limit <= '0;
+      replay_floor <= '0;
     end else begin
       if (!change_armed) begin
         swap_done <= 1'b0;
@@ -273,11 +280,11 @@ module kgw_packer_calendar
       if (fifo_in_valid && fifo_in_ready) begin
         fired_any <= 1'b1;
         last_fired <= due_time;
-        replay_active <= 1'b0;
       end
       if (restart) begin
         replay_active <= fired_any;
         replay_limit <= last_fired;
+        replay_floor <= at_or_after(linear_held, linear_before) ? linear_held : linear_before;
       end
 
       if (admin_length_write) begin

@@ -153,8 +153,19 @@ module tb;
   assign time_bus.step_valid = 1'b0;
   assign time_bus.step_offset = '0;
 
+  longint linear_last;
+  longint time_high_water;
+  longint passed_before_restart;
+
+  always @(posedge clk) begin
+    if (linear > time_high_water) begin
+      time_high_water <= linear;
+    end
+  end
+
   always @(posedge clk) begin
     edge_count <= edge_count + 1;
+    linear_last <= linear;
     linear <= linear + CLOCK_NS + step_pending;
     monotonic <= monotonic + CLOCK_NS;
     step_pending <= 0;
@@ -644,6 +655,7 @@ module tb;
   longint      model_last_fired [NUM_PORTS];
   bit          model_replay [NUM_PORTS];
   longint      model_replay_limit [NUM_PORTS];
+  longint      model_replay_floor [NUM_PORTS];
   fire_t       fires [NUM_STREAMS][$];
   longint      fire_log_edge [$];
   int          fire_log_stream [$];
@@ -664,9 +676,11 @@ module tb;
     model_cycle[port] = period;
     model_index[port] = 0;
     model_running[port] = 1;
-    // Slots up to the last one fired are not built again after a restart
+    // Slots after the time before the step, up to the last one fired, are not built again
     model_replay[port] = model_fired_any[port];
     model_replay_limit[port] = model_last_fired[port];
+    model_replay_floor[port] = (linear_last > linear) ? linear_last : linear;
+    passed_before_restart = time_high_water;
   endfunction
 
   always @(posedge clk) begin
@@ -728,7 +742,7 @@ module tb;
               end
               break;
             end
-            if (model_replay[port] && due <= model_replay_limit[port]) begin
+            if (model_replay[port] && due <= model_replay_limit[port] && due > model_replay_floor[port]) begin
               model_index[port]++;
               continue;
             end
@@ -744,7 +758,6 @@ module tb;
               fire_log_due.push_back(due);
               model_fired_any[port] = 1;
               model_last_fired[port] = due;
-              model_replay[port] = 0;
               model_index[port]++;
               continue;
             end
@@ -1091,8 +1104,10 @@ module tb;
       end
     end
 
+    // A container time may come round again only if it had passed before the last restart
     if (copies_by_time[stream].exists(desc.container_time)
-        && copies_by_time[stream][desc.container_time] >= $countones(entry.mask)) begin
+        && copies_by_time[stream][desc.container_time] >= $countones(entry.mask)
+        && longint'(desc.container_time) > (passed_before_restart & 64'hFFFF_FFFF)) begin
       fail($sformatf("stream %0d built twice for container time %0d", stream, desc.container_time));
     end
     copies_by_time[stream][desc.container_time]++;
