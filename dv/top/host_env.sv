@@ -34,6 +34,10 @@
   longint host_now_ns;
   longint host_tx_last_take;
   longint host_step_clocks[$];
+  bit host_in_synced;
+  bit host_rx_synced[PORTS][2];
+  bit host_rx_discarded[PORTS][2][$];
+  longint host_rx_last_take;
 
   // Watch host_out and the first beats of received frames
   always @(posedge clk) begin
@@ -41,6 +45,8 @@
       if (host_out_open != null) host_out_cut++;
       host_out_open = null;
       host_rx_open = '{default: 1'b0};
+      host_rx_synced = '{default: 1'b0};
+      host_in_synced = 1'b0;
       for (int p = 0; p < PORTS; p++) begin
         for (int lane = 0; lane < 2; lane++) begin
           if (host_tx_open[p][lane]) begin
@@ -80,6 +86,7 @@
           end
         end
       end
+      if (host_in_tvalid === 1'b1 && host_in_tready === 1'b1 && host_in_tlast === 1'b1) host_in_synced = 1'b1;
       if (host_out_tvalid === 1'b1 && host_out_tready === 1'b1) begin
         if (host_out_open == null) begin
           host_out_open = new();
@@ -103,11 +110,14 @@
           ready = lane ? eth_rx_preempt_tready[p] : eth_rx_express_tready[p];
           last = lane ? eth_rx_preempt_tlast[p] : eth_rx_express_tlast[p];
           if (valid === 1'b1 && ready === 1'b1) begin
+            host_rx_last_take = time_track.clock;
             if (!host_rx_open[p][lane]) begin
               host_rx_first_ns[p][lane].push_back(host_now_ns);
               host_rx_first_clock[p][lane].push_back(time_track.clock);
+              host_rx_discarded[p][lane].push_back(!host_rx_synced[p][lane]);
             end
             host_rx_open[p][lane] = (last !== 1'b1);
+            if (last === 1'b1) host_rx_synced[p][lane] = 1'b1;
           end
         end
       end
@@ -175,11 +185,21 @@
     return frame;
   endfunction
 
+  // True when the next message queued on host_in will hold the first tlast after reset. A tlast that moves in
+  // this clock counts as taken, because the monitor may not have seen it yet.
+  function automatic bit host_in_resync_due();
+    if (host_in_synced) return 1'b0;
+    if (rst_n === 1'b1 && host_in_tvalid === 1'b1 && host_in_tready === 1'b1 && host_in_tlast === 1'b1) return 1'b0;
+    foreach (host.vif.in_queue[i]) if (host.vif.in_queue[i].last) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Queue a frame's beats on host_in and tell the model
   function automatic int host_send(kgw_ref_host_pkg::ref_host_frame frame);
     bit [31:0] words[$];
     bit [3:0] keeps[$];
     bit lasts[$];
+    bit resynchronizing = host_in_resync_due();
     frame.beats(words, keeps, lasts);
     foreach (words[i]) begin
       stream_beat_t beat;
@@ -190,8 +210,20 @@
       host.vif.in_queue.push_back(beat);
     end
     host_frames[frame.serial] = frame;
-    return host_model.send(frame);
+    return host_model.send(frame, resynchronizing);
   endfunction
+
+  // Resynchronize host_in after reset as a host driver does, with one beat that carries tlast
+  task automatic host_resync();
+    kgw_ref_host_pkg::ref_host_frame marker = host_frame(0, 0, 14);
+    bit [31:0] status = '0;
+    marker.header = '0;
+    marker.tlast_on_header = 1'b1;
+    void'(host_send(marker));
+    for (int poll = 0; poll < 200 && !status[1]; poll++) reg_read(WINDOW_HOST, HOST_STATUS, status);
+    if (!status[1]) error($sformatf("host_in not resynchronized, STATUS 0x%08h", status));
+    $display("tb: host_in resynchronized, %0d messages discarded", host_model.resync_discarded.size());
+  endtask
 
   task automatic host_wait_sent(int limit_clocks = 200000);
     for (int i = 0; i < limit_clocks && (host.vif.in_queue.size() > 0 || host.vif.in_tvalid === 1'b1); i++) begin
@@ -351,6 +383,7 @@
         end
         foreach (host_rx_driven[p][lane][i]) begin
           if (!host_rx_to_host[p][lane][i] || i >= host_rx_first_ns[p][lane].size()) continue;
+          if (host_rx_discarded[p][lane][i]) continue;
           host_latency_at(p, host_rx_first_clock[p][lane][i]);
           wanted[p][lane].push_back(host_model.receive(p, lane, host_rx_driven[p][lane][i].data,
                                                        host_rx_first_ns[p][lane][i]));
@@ -418,9 +451,38 @@
     while (time_track.clock - start < limit_clocks) begin
       @(posedge clk);
       if (time_track.clock - host_out_last_take > quiet_clocks && time_track.clock - host_tx_last_take > quiet_clocks
-          && host.vif.in_queue.size() == 0
+          && time_track.clock - host_rx_last_take > quiet_clocks && host.vif.in_queue.size() == 0
+          && u_eth.vif[0].rx_queue[0].size() == 0 && u_eth.vif[0].rx_queue[1].size() == 0
+          && u_eth.vif[1].rx_queue[0].size() == 0 && u_eth.vif[1].rx_queue[1].size() == 0
           && tx_open[0][0] == null && tx_open[0][1] == null && tx_open[1][0] == null && tx_open[1][1] == null) break;
     end
+  endtask
+
+  // Copies that the model expects and the ports have not yet sent
+  function automatic int host_copies_left();
+    int left = 0;
+    foreach (host_model.copies[serial]) begin
+      for (int p = 0; p < PORTS; p++) if (host_model.copies[serial][p] != null) left++;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        foreach (tx_frames[p][lane][i]) begin
+          int serial = host_serial_of(tx_frames[p][lane][i].data);
+          if (serial >= 0 && host_model.copies.exists(serial) && host_model.copies[serial][p] != null) left--;
+        end
+      end
+    end
+    return left;
+  endfunction
+
+  // Wait until the ports have sent every copy the model expects, checking every 100 clocks
+  task automatic host_wait_copies(int limit_clocks = 400000);
+    int left = host_copies_left();
+    for (int i = 0; i < limit_clocks && left > 0; i += 100) begin
+      repeat (100) @(posedge clk);
+      left = host_copies_left();
+    end
+    $display("tb: %0d host frame copies still expected on the ports", left);
   endtask
 
   // Bring-up with every host frame check in place and no container checking
@@ -430,4 +492,5 @@
     wait_init();
     host.vif.out_stall_percent = 0;
     host.vif.in_gap_percent = 0;
+    host_resync();
   endtask

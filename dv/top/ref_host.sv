@@ -25,6 +25,9 @@ package kgw_ref_host_pkg;
   localparam int HOST_TYPE_RECEIVED = 2;
   localparam int HOST_TYPE_REPORT = 3;
 
+  // Verdict of a message that host_in discards while it resynchronizes after reset
+  localparam int HOST_RESYNC = -1;
+
   // PTP view of a linear time, which the time base keeps equal to seconds x 10^9 + nanoseconds
   class ptp_time;
     longint seconds;
@@ -226,6 +229,7 @@ package kgw_ref_host_pkg;
     ref_host_copy      copies[int][HOST_PORTS];
     ref_host_report    drop_reports[$];
     ref_host_received  received[$];
+    ref_host_frame     resync_discarded[$];
 
     // Account 256 model, for tests that hold every cell at the ports
     bit                account_checked;
@@ -265,9 +269,15 @@ package kgw_ref_host_pkg;
       return 0;
     endfunction
 
-    // Take one frame from the host: copies for the ports, or drops and drop reports
-    function int send(ref_host_frame frame);
-      int reason = verdict(frame);
+    // Take one frame from the host: copies for the ports, or drops and drop reports. The message that holds
+    // the first tlast after reset is discarded without a count or a report.
+    function int send(ref_host_frame frame, bit resynchronizing = 1'b0);
+      int reason;
+      if (resynchronizing) begin
+        resync_discarded.push_back(frame);
+        return HOST_RESYNC;
+      end
+      reason = verdict(frame);
       if (reason == HOST_DROP_MALFORMED && (frame.header[3:0] != 4'(HOST_TYPE_SEND) || frame.ports() == 0
                                             || frame.tlast_on_header)) begin
         count(0, reason);

@@ -28,7 +28,9 @@ task automatic host_ptp_burst(int count, int gap_ns, ref int sequence_id);
     kgw_ref_host_pkg::ref_host_frame frame = host_ptp_frame(ports, tc, i % 2 ? 8 : 0, sequence_id++, 1'b1,
                                                             8'(host_serial));
     void'(host_send(frame));
-    wait_ns(gap_ns);
+
+    // Wait in clocks, because a backward step holds a wait on linear time for the size of the step
+    repeat ((gap_ns + 2) / 3) @(posedge clk);
   end
 endtask
 
