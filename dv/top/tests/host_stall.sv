@@ -14,7 +14,7 @@ task automatic host_check_received_subset();
     for (int lane = 0; lane < 2; lane++) begin
       next_index[p][lane] = 0;
       foreach (host_rx_driven[p][lane][i]) begin
-        if (i >= host_rx_first_ns[p][lane].size()) continue;
+        if (i >= host_rx_first_ns[p][lane].size() || host_rx_discarded[p][lane][i]) continue;
         host_latency_at(p, host_rx_first_clock[p][lane][i]);
         wanted[p][lane].push_back(host_model.receive(p, lane, host_rx_driven[p][lane][i].data,
                                                      host_rx_first_ns[p][lane][i]));
@@ -70,6 +70,7 @@ task automatic test_host_stall();
   int late = 0;
   $display("host_stall: host_out held low for 1.5 ms while containers, CAN frames and port B frames flow");
   bring_up();
+  host_resync();
   watchdog_clocks = 3_000_000;
   for (int p = 0; p < PORTS; p++) reg_write(WINDOW_ETH_INGRESS[p], 1, 32'h1);
 
