@@ -33,6 +33,7 @@ endtask
 
 task automatic test_host_rx();
   int serial = 1000;
+  int driven = 0;
   bit [31:0] value;
   $display("host_rx: PTP frames and frames of no stream on both ports and both contexts");
   host_bring_up();
@@ -74,5 +75,17 @@ task automatic test_host_rx();
     read_counter(STAT_SET_PORT, p, kgw_ref_host_pkg::HOST_DROP_CONGESTED, value);
     if (value != 0) error($sformatf("host_rx: port %0d counted %0d congested frames", p, value));
   end
-  if (host_rx_matched < 50) error($sformatf("host_rx: only %0d frames reached the host", host_rx_matched));
+
+  // Each context discards exactly its first frame after reset, and every other frame reaches the host
+  for (int p = 0; p < PORTS; p++) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      int discarded = 0;
+      foreach (host_rx_discarded[p][lane][i]) discarded += host_rx_discarded[p][lane][i];
+      driven += host_rx_driven[p][lane].size();
+      if (discarded != 1) error($sformatf("host_rx: port %0d context %0d discarded %0d frames after reset", p, lane,
+                                          discarded));
+    end
+  end
+  if (host_rx_matched != driven - 2 * PORTS) error($sformatf("host_rx: %0d of %0d frames reached the host",
+                                                            host_rx_matched, driven));
 endtask
