@@ -31,6 +31,7 @@ task automatic test_packing_bulk();
   longint start_clock;
   $display("packing_bulk: six channels at 80%% load and host bulk traffic, 200 cycles of %0d ns", cycle);
   bring_up();
+  host_resync();
   watchdog_clocks = 12_000_000;
 
   // Streams 10 and 11 take even and odd IDs of every channel, stream 12 takes channel 0's exact IDs
@@ -78,6 +79,7 @@ task automatic test_packing_bulk();
 
   // Host frames of the run, once the last ones have left
   host_wait_sent();
+  host_wait_copies();
   host_drain();
   host_check_ports(1'b1);
   host_check_counters();
