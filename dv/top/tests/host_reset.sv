@@ -3,11 +3,14 @@
 longint host_ready_clock;
 longint host_ready_taken_clock;
 longint host_apb_access_clock;
-bit host_apb_access_ready;
+longint host_apb_start_clock;
+longint host_apb_clocks;
+bit host_apb_in_access;
 bit host_watch_ready;
 longint host_clock;
 
-// First clock of host_in_tready after reset, whether a beat moved in it, and the first APB access after it
+// First clock of host_in_tready after reset, whether a beat moved in it, the first APB access phase after it
+// and the clocks of each access phase up to pready
 always @(posedge clk) begin
   host_clock++;
   if (rst_n !== 1'b1) begin
@@ -17,9 +20,18 @@ always @(posedge clk) begin
     host_ready_clock = host_clock;
     if (host_in_tvalid === 1'b1) host_ready_taken_clock = host_clock;
   end
-  if (rst_n === 1'b1 && apb_psel === 1'b1 && apb_penable === 1'b1 && host_apb_access_clock < 0) begin
-    host_apb_access_clock = host_clock;
-    host_apb_access_ready = (apb_pready === 1'b1);
+  if (rst_n !== 1'b1) begin
+    host_apb_in_access = 1'b0;
+  end else if (apb_psel === 1'b1 && apb_penable === 1'b1) begin
+    if (!host_apb_in_access) begin
+      host_apb_in_access = 1'b1;
+      host_apb_start_clock = host_clock;
+      if (host_apb_access_clock < 0) host_apb_access_clock = host_clock;
+    end
+    if (apb_pready === 1'b1) begin
+      host_apb_in_access = 1'b0;
+      host_apb_clocks = host_clock - host_apb_start_clock + 1;
+    end
   end
 end
 
@@ -27,7 +39,10 @@ end
 task automatic host_reset_mid_transfer(output longint release_clock);
   kgw_ref_host_pkg::ref_host_frame frame;
   host.vif.out_stall_percent = 50;
-  host_rx_drive(0, 1'b0, host_payload(9000, 0, 1400, 16'h0800), 1'b0);
+
+  // Lead with a short frame, because port A's express context discards its first frame after a reset
+  host_rx_drive(0, 1'b0, host_payload(8999, 0, 60, 16'h0800), 1'b1);
+  host_rx_drive(0, 1'b0, host_payload(9000, 0, 1400, 16'h0800), 1'b1);
   while (host_out_open == null) @(posedge clk);
   frame = host_frame(3, 0, 1500, 1'b1, 8'hEE);
   void'(host_send(frame));
@@ -47,6 +62,7 @@ endtask
 task automatic test_host_reset();
   longint release_clock;
   longint delay;
+  longint first_access_clocks;
   bit [31:0] status;
   $display("host_reset: reset in mid-transfer in both directions, then accesses in the first clock");
   host_bring_up();
@@ -75,9 +91,10 @@ task automatic test_host_reset();
     #1;
   end
   host.read_ok(WINDOW_HOST + 16'(HOST_STATUS * 4), status);
-  if (host_apb_access_clock != host_ready_clock || !host_apb_access_ready) begin
-    error($sformatf("host_reset: register access in clock %0d (pready %0d), first operational clock %0d",
-                    host_apb_access_clock, host_apb_access_ready, host_ready_clock));
+  first_access_clocks = host_apb_clocks;
+  if (host_apb_access_clock != host_ready_clock) begin
+    error($sformatf("host_reset: register access phase in clock %0d, first operational clock %0d",
+                    host_apb_access_clock, host_ready_clock));
   end
   if (host_ready_taken_clock != host_ready_clock) error("host_reset: no host_in beat moved in the first ready clock");
   if (status[0] !== 1'b1) error($sformatf("host_reset: STATUS 0x%08h read in the first clock lacks init done", status));
@@ -97,6 +114,7 @@ task automatic test_host_reset();
       host_rx_to_host[p][lane] = {};
       host_rx_first_ns[p][lane] = {};
       host_rx_first_clock[p][lane] = {};
+      host_rx_discarded[p][lane] = {};
     end
   end
 
@@ -105,6 +123,11 @@ task automatic test_host_reset();
   for (int p = 0; p < PORTS; p++) reg_write(WINDOW_ETH_INGRESS[p], 1, 32'h1);
   reg_read(WINDOW_HOST, HOST_STATUS, status);
   if (status[1] !== 1'b1) error($sformatf("host_reset: STATUS 0x%08h lacks the resynchronized bit", status));
+
+  // The access in the first clock completes as a later one does
+  $display("host_reset: STATUS read took %0d clocks in the first operational clock and %0d later",
+           first_access_clocks, host_apb_clocks);
+  if (first_access_clocks != host_apb_clocks) error("host_reset: the first-clock access did not complete normally");
   for (int i = 0; i < 6; i++) begin
     void'(host_send(host_frame(1 + i % 3, i % 8, 100 + 37 * i, i % 2, 8'(host_serial))));
     host_rx_drive(i % 2, i % 2, host_payload(9100 + i, 0, 80 + 20 * i, 16'h0800), 1'b1);
