@@ -53,4 +53,7 @@ task automatic test_oversize_window();
     error($sformatf("oversize_window: only %0d containers after the long one", sb.containers_seen[0] - seen_before));
   end
   check_counters(streams);
+
+  // Count the long container once as oversize
+  check_stream_drops(110, DROP_OVERSIZE_ID, 1);
 endtask
