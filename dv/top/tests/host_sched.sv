@@ -29,7 +29,7 @@ endfunction
 
 // Send one beat with tlast, which the host port discards while it resynchronizes after reset, and wait for
 // its STATUS to show the resynchronization
-task automatic host_resync();
+task automatic bulk_host_resync();
   byte unsigned filler[$] = '{8'h00, 8'h00, 8'h00, 8'h00};
   bit [31:0] status;
   host.send(filler);
@@ -201,7 +201,7 @@ task automatic test_preempt_bulk();
   int cycles = 8;
   $display("preempt_bulk: host bulk at line rate on both ports, containers on express with hold and release");
   bring_up();
-  host_resync();
+  bulk_host_resync();
   watchdog_clocks = 6_000_000;
   sched_traffic(60, 4, 2'b11, 50.0);
   entries.push_back(gate(15000, 8'h7F));
@@ -244,7 +244,7 @@ task automatic test_swap_held();
   longint adjusted;
   $display("swap_held: a swap 10 us into a held class 7 window while a cut preemptable frame waits in the MAC merge");
   bring_up();
-  host_resync();
+  bulk_host_resync();
   watchdog_clocks = 6_000_000;
   sched_traffic(60, 2, 2'b01, 30.0);
   old_list.push_back(gate(100000, 8'h7F, GATE_SET_AND_RELEASE));
@@ -292,7 +292,7 @@ task automatic test_dwrr_shares();
   longint to_ns;
   $display("dwrr_shares: classes 0 to 2 backlogged on port A with quanta 500, 1000 and 2000, gates always open");
   bring_up();
-  host_resync();
+  bulk_host_resync();
   watchdog_clocks = 6_000_000;
   for (int tc = 0; tc < 3; tc++) set_class(0, tc, quantum[tc], 1522, 1'b0, 1'b0);
   from_ns = time_track.linear_ns + 50000;
