@@ -10,3 +10,4 @@ rtl/if/kgw_buf_if.sv
 -f rtl/can_egress/can_egress_chk.f
 +incdir+dv/unit/can_egress
 dv/unit/can_egress/tb_can_egress.sv
+dv/unit/can_egress/can_egress_stat_check.sv
