@@ -22,32 +22,45 @@ def enabled_units():
     return {line.split("#", 1)[0].strip() for line in lines} - {""}
 
 
+def find_line(row, lines):
+    """Index of the row's line, followed by its old text when it moved, or the reason it cannot be found."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number, ""
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None, "line gone"
+    if len(matches) > 1:
+        # Several lines hold the old text: the line column must name one of them
+        places = ", ".join(str(index + 1) for index in matches)
+        return None, f"old text moved and is on lines {places}, set the line column"
+    return matches[0], ""
+
+
 def make_copy(row):
-    """Copy the tree and apply the row's fault to the copy only; None when the line is gone."""
+    """Copy the tree and apply the row's fault to the copy only; the copy, or None and the reason."""
     copy = WORK / f"m{row['id']}"
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("mutants"))
     path = copy / row["file"]
+    if not path.is_file():
+        return None, "file gone"
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        # Follow a line that moved, as long as its text is still unique
-        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return None
-        number = matches[0]
+    number, reason = find_line(row, lines)
+    if number is None:
+        return None, reason
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return copy
+    return copy, ""
 
 
 def run_one(row, timeout, find=False):
-    copy = make_copy(row)
+    copy, reason = make_copy(row)
     if copy is None:
-        return row, "line gone", ""
+        return row, reason, ""
 
     # Run the catching test on the copy
     build, test = row["test"].split()[0], row["test"]
@@ -82,12 +95,19 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--find", nargs="*", help="ids to run against every test of their unit")
+    parser.add_argument("--rows", nargs="+", help="run only these ids")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     units = enabled_units()
     selected = [row for row in rows if args.all or row["unit"] in units]
+    if args.rows:
+        missing = sorted(set(args.rows) - {row["id"] for row in rows})
+        if missing:
+            print(f"mutants: no row {' '.join(missing)} in the table")
+            return 1
+        selected = [row for row in rows if row["id"] in args.rows]
     if args.find is not None:
         selected = [row for row in rows if row["id"] in args.find]
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -95,8 +115,10 @@ def main():
                 print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {outcome}", flush=True)
         return 0
     waived = [row for row in selected if row["status"].startswith("waived")]
-    selected = [row for row in selected if not row["status"].startswith("waived")]
-    print(f"mutants: {len(selected)} to run, {len(waived)} waived, units {sorted(units)}", flush=True)
+    equivalent = [row for row in selected if row["status"].startswith("equivalent")]
+    selected = [row for row in selected if not row["status"].startswith(("waived", "equivalent"))]
+    print(f"mutants: {len(selected)} to run, {len(equivalent)} to prove, {len(waived)} waived, units {sorted(units)}",
+          flush=True)
 
     killed = 0
     failures = []
@@ -113,12 +135,24 @@ def main():
             else:
                 failures.append(row)
 
+    # A row marked equivalent stands only while its proof passes. The import waits until here
+    # because prove imports this module.
+    import prove
+    proved = 0
+    for row in equivalent:
+        outcome = prove.prove(row, args.jobs)
+        print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']:16} {outcome}", flush=True)
+        if outcome.startswith("proved equivalent"):
+            proved += 1
+        else:
+            failures.append(row)
+
     # A listed survivor is a known issue, any other one fails the run
     for row in known:
         print(f"known issue: mutant {row['id']} {row['status']}")
     for row in waived:
         print(f"mutant {row['id']:>3} waived: {row['status']}")
-    print(f"mutants: {killed} killed, {len(known)} known survivors, {len(failures)} failed")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {len(known)} known survivors, {len(failures)} failed")
     return 0 if not failures and len(waived) <= 2 else 1
 
 
