@@ -239,8 +239,9 @@ allocation. A frame is dropped with ``DROP_NO_BUFFER`` when:
 * a cell allocation is refused,
 * its first beat arrives while the context already holds four frames,
 * a cell is complete while four cells wait for allocation (only when the
-  buffer manager refuses allocations for a long time, or lookups are held by
-  a commit while the MAC delivers at full clock rate), or
+  buffer manager holds off allocations for a long time, or a commit holds
+  the lookups while a MAC delivers faster than the line rate of the port,
+  see Commit pause), or
 * its first beat arrives while the context tracks two frames, in which case
   its header is not read and it is counted as in step 1.
 
@@ -426,10 +427,22 @@ Commit pause
 
 While ``pause_request`` is high, no frame is admitted to identification or
 to the meter. ``paused`` rises once no frame is left in either pipeline, at
-most 12 clocks after ``pause_request`` (measured at most 2 in the
-``commit`` test), and stays high until ``pause_request`` falls. The MAC
-streams are still accepted during the pause, and frames wait in the
-contexts. The meter walker keeps running.
+most 12 clocks after ``pause_request`` (measured at most 5 in the
+``commit`` test at seeds 1 to 8), and stays high until ``pause_request``
+falls. The MAC streams are still accepted during the pause, and frames wait
+in the contexts. The meter walker keeps running.
+
+A pause of up to 114 clocks, the longest commit of the register chapter
+(Tables, Commit), drops no frame as long as each MAC client stream delivers
+no faster than the line rate of the port (1 Gb/s, one beat per 32 ns). A
+frame then takes at least 224 clocks from its first beat to the first beat
+of the next frame on the same stream, so no frame both starts and ends
+within a pause. A context holds at most one ended frame that waits for its
+lookup and one frame in reception, and the bytes that arrive before the
+lookups catch up fill at most three of the four staged cells. A MAC that
+delivers faster, for example a whole frame at one beat per clock, can fill
+the staged cells or the two tracked frames during a pause, and the frame
+that finds no room is dropped with ``DROP_NO_BUFFER`` (see Buffering).
 
 Registers
 ---------
@@ -510,7 +523,10 @@ staging and queue limits and the commit pause rules.
        read in the first clock after init, discard up to ``tlast``, then
        traffic
    * - ``commit``
-     - Eight commits under traffic on both contexts, with the pause bound
+     - 120 frames at 1 Gb/s on both contexts and a commit every 50 to 1,500
+       clocks until they end, each pause 40 to 114 clocks long (a third of
+       them 114). ``paused`` must rise within 12 clocks, and every frame must
+       be delivered.
    * - ``meter_shared``
      - 60 frames on one meter from both contexts at one beat per clock.
        Exactly 20 green, 15 yellow and 25 red frames in any order
@@ -536,12 +552,11 @@ with margins of tens of bytes, not to the token. No test covers the walker
 over an idle time near 2\ :sup:`31` ns, the excess rate, or the overrun drop
 of step 1.
 
-The eleven entries of ``tests.txt`` without a known reason pass with
-assertions on. ``commit`` also fails at seeds 1, 2, 4 and 7, which
-``tests.txt`` lists as known issues. At those seeds some frames that arrive
-while a commit pause holds the lookups are dropped with ``DROP_NO_BUFFER``,
-which this chapter allows, but the test expects every frame to be delivered.
-Which of the limits above drops them has not been analysed.
+Every entry of ``tests.txt`` passes with assertions on, ``commit`` at seeds
+1 to 8.
+
+The model of the testbench was written together with the RTL of this unit,
+so it is not an independent check.
 
 The meter's refill arithmetic was compared, outside the test suite, with its
 earlier form of one stage of 24 x 16-bit products. Five runs of a million

@@ -105,6 +105,10 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Clock count for pacing and event times
+  longint clock_count = 0;
+  always @(posedge clk) clock_count <= clock_count + 1;
+
   // The unit is alone here, so its own sweep ends init
   assign operational = init_done && rst_n;
 

@@ -150,17 +150,42 @@
   endfunction
 
   int gap_percent;
+  bit line_rate_pacing;
+  longint line_free_clock[2];
   frame_t send_queue[2][$];
   bit driving[2];
+
+  // Preamble, FCS and interframe gap on the wire
+  localparam int WIRE_OVERHEAD_BYTES = 24;
+
+  // Clocks of 3 ns from the first beat to the given byte at 1 Gb/s, rounded up
+  function automatic longint line_rate_clocks(input int bytes);
+    return (longint'(bytes) * 8 + 2) / 3;
+  endfunction
 
   task automatic drive_context(input int context_index);
     forever begin
       frame_t frame;
+      longint start_clock;
       wait (send_queue[context_index].size() > 0);
       driving[context_index] = 1;
       frame = send_queue[context_index].pop_front();
+
+      // Start no earlier than the wire time of the previous frame allows
+      start_clock = clock_count;
+      if (line_rate_pacing && line_free_clock[context_index] > start_clock) begin
+        start_clock = line_free_clock[context_index];
+      end
+      line_free_clock[context_index] = start_clock + line_rate_clocks(frame.data.size() + WIRE_OVERHEAD_BYTES);
+
       for (int beat = 0; beat * 4 < frame.data.size(); beat++) begin
-        while ($urandom_range(99) < gap_percent) begin
+        if (line_rate_pacing) begin
+          while (clock_count < start_clock + line_rate_clocks(4 * beat)) begin
+            rx_tvalid[context_index] <= 1'b0;
+            @(posedge clk);
+          end
+        end
+        while (!line_rate_pacing && $urandom_range(99) < gap_percent) begin
           rx_tvalid[context_index] <= 1'b0;
           @(posedge clk);
         end
@@ -656,14 +681,21 @@
     check_all();
   endtask
 
-  // Commits under traffic on both contexts
+  // Commits under traffic at the line rate of the port, each pause up to the longest a commit takes
   task automatic test_commit();
+    localparam int LONGEST_PAUSE = 114;
+    bit traffic_entry[int];
+    int commits;
+    int longest_wait;
+    int longest_pause;
     for (int stream = 0; stream < 4; stream++) begin
       place_stream(48'h0200_0000_0300 + 48'(stream), 12'(stream + 1), stream, 60 + stream);
       set_filter(60 + stream, container_filter(1522), 0);
+      traffic_entry[stream * 128 + way_slot(48'h0200_0000_0300 + 48'(stream), 12'(stream + 1), stream)] = 1;
     end
     sync_contexts();
-    gap_percent = 30;
+    line_rate_pacing = 1;
+    $display("  120 frames at 1 Gb/s on each context");
     for (int index = 0; index < 120; index++) begin
       frame_t frame;
       int stream;
@@ -675,25 +707,45 @@
       predict(frame, 0);
       send_queue[index % 2].push_back(frame);
     end
-    for (int commit = 0; commit < 8; commit++) begin
+
+    // Commit until the traffic ends
+    commits = 0;
+    longest_wait = 0;
+    longest_pause = 0;
+    while (send_queue[0].size() > 0 || send_queue[1].size() > 0 || driving[0] || driving[1]) begin
+      bit [47:0] destination;
       int waited;
-      repeat ($urandom_range(50, 400)) @(posedge clk);
+      int pause_clocks;
+      int way;
+      longint request_clock;
+      repeat ($urandom_range(50, 1500)) @(posedge clk);
+      pause_clocks = ($urandom_range(2) == 0) ? LONGEST_PAUSE : $urandom_range(40, LONGEST_PAUSE);
       tables.pause_request <= 1'b1;
+      request_clock = clock_count;
       waited = 0;
       do begin
         @(posedge clk);
         waited++;
       end while (!tables.paused);
-      if (waited > 64) fail($sformatf("paused after %0d clocks", waited));
-      $display("  commit %0d paused after %0d clocks", commit, waited);
-      place_stream(48'h0200_0000_0400 + 48'(commit), 12'd9, commit % 4, 100 + commit);
-      set_filter(100 + commit, container_filter(100 + commit), 0);
-      set_meter(100 + commit, 1000, 1000);
-      repeat ($urandom_range(0, 30)) @(posedge clk);
+      if (waited > 12) fail($sformatf("paused after %0d clocks", waited));
+      if (waited > longest_wait) longest_wait = waited;
+
+      // Skip an identification write that would replace a traffic stream
+      destination = 48'h0200_0000_0400 + 48'(commits);
+      way = commits % 4;
+      if (!traffic_entry.exists(way * 128 + way_slot(destination, 12'd9, way))) begin
+        place_stream(destination, 12'd9, way, 100 + commits % 100);
+      end
+      set_filter(100 + commits % 100, container_filter(100 + commits % 100), 0);
+      set_meter(100 + commits % 100, 1000, 1000);
+
+      while (clock_count - request_clock < longint'(pause_clocks)) @(posedge clk);
+      if (int'(clock_count - request_clock) > longest_pause) longest_pause = int'(clock_count - request_clock);
       tables.pause_request <= 1'b0;
+      commits++;
     end
-    wait (send_queue[0].size() == 0 && send_queue[1].size() == 0);
-    wait (!driving[0] && !driving[1]);
+    $display("  %0d commits, paused at most %0d clocks after the request, pauses up to %0d clocks", commits,
+             longest_wait, longest_pause);
     check_all();
   endtask
 
@@ -790,6 +842,8 @@
     tables.pause_request = 1'b0;
     csr.req_valid = 1'b0;
     gap_percent = 10;
+    line_rate_pacing = 0;
+    line_free_clock = '{default: 0};
     fabric_stall_percent = 10;
     stat_stall_percent = 10;
     frer_stall_percent = 10;
