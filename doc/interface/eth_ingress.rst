@@ -231,10 +231,14 @@ are charged to account ``stream`` when the frame hit a stream whose
 ``CONTAINER`` is set, and to account 257 (port to host) otherwise. A frame
 holds at most 48 cells (1,536 bytes).
 
-Each context tracks two frames at a time, one receiving and one waiting for
-its verdict. It can hold four frames with cells (from the first beat until
-they have been sent or freed) and four complete cells that wait for their
-allocation. A frame is dropped with ``DROP_NO_BUFFER`` when:
+Each context tracks two frames at a time, from the first beat of a frame
+until its verdict takes it. It can hold four frames with cells and four
+complete cells that wait for their allocation. A frame holds its place from
+its first beat until the handle of its last cell has been read out for the
+port's output queue of four cells (or for the best-effort pending list), and
+a frame without cells holds it until its verdict. Both places are free again
+for a first beat in the next clock. A frame is dropped with
+``DROP_NO_BUFFER`` when:
 
 * a cell allocation is refused,
 * its first beat arrives while the context already holds four frames,
@@ -517,7 +521,8 @@ staging and queue limits and the commit pause rules.
        and the other context's copy of the same number is then delivered.
    * - ``line_rate``
      - 400 frames on both contexts at one beat per clock, MAC errors, 30 %
-       fabric and statistics back-pressure
+       fabric and statistics back-pressure. Frames that find their context
+       full are dropped with ``DROP_NO_BUFFER`` (below).
    * - ``reset_resync``
      - Reset while both contexts are in mid-frame, a table and a register
        read in the first clock after init, discard up to ``tlast``, then
@@ -546,14 +551,34 @@ Host frames are checked on the best-effort lane with their bytes, port,
 context and length. Only ``host_stall`` stalls that lane, and the testbench
 drives the PTP view as zero, so the ingress timestamp is not covered here.
 
+In ``line_rate`` the fabric back-pressure fills the slots of a context, and
+sometimes its two tracked frames. Which frames are then dropped depends on
+the clocks of the verdict and of the slot release, which are not seen at the
+ports. The model bounds each of them from port events, and decides each
+frame from the bounds of the frames ahead of it on its context. A verdict
+comes after the last beat and the last cell write of the frame and at least
+three clocks after the recovery request of the previous frame, and before
+the recovery request or the first leaving cell of the frame itself or of a
+later frame of the context. A slot is released after the last cell write of
+its frame, at least three clocks after its recovery request and after the
+cell four places ahead of its last cell has left the output queue, and
+before its last cell leaves. A frame that must have found room must be
+stored, a frame that must have found its context full must be dropped, and
+one between the bounds is taken as seen. A dropped frame that either limit
+may have dropped is counted as in step 1, and the drop count of its stream
+decides how many such frames the full slots dropped instead. The test prints
+these numbers, and at seeds 1 to 10 up to 8 frames per seed fall between the
+bounds. At seed 8 the one overrun drop of the ten seeds falls in that last
+case.
+
 Apart from ``meter_refill``, the meter tests use zero rates, so colors
 follow from the bucket sizes alone. ``meter_refill`` checks the refill only
 with margins of tens of bytes, not to the token. No test covers the walker
-over an idle time near 2\ :sup:`31` ns, the excess rate, or the overrun drop
-of step 1.
+over an idle time near 2\ :sup:`31` ns or the excess rate, and the overrun
+drop of step 1 is not predicted exactly.
 
-Every entry of ``tests.txt`` passes with assertions on, ``commit`` at seeds
-1 to 8.
+Every entry of ``tests.txt`` passes with assertions on, ``line_rate`` at
+seeds 1 to 10 and ``commit`` at seeds 1 to 8.
 
 The model of the testbench was written together with the RTL of this unit,
 so it is not an independent check.

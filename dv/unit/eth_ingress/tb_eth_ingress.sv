@@ -143,6 +143,30 @@ module tb;
   assign time_bus.step_valid = 1'b0;
   assign time_bus.step_offset = '0;
 
+  // Port event times for the line rate model
+  longint first_beat_clocks[2][$];
+  longint last_beat_clocks[2][$];
+  bit in_rx_frame[2];
+  longint write_clocks[$];
+  int write_handles[$];
+  longint exit_clocks[$];
+  int exit_handles[$];
+  logic [CELL_BITS-1:0] exit_cells[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_rx_frame = '{default: 0};
+    end else begin
+      for (int context_index = 0; context_index < 2; context_index++) begin
+        if (rx_tvalid[context_index] && rx_tready[context_index]) begin
+          if (!in_rx_frame[context_index]) first_beat_clocks[context_index].push_back(clock_count);
+          if (rx_tlast[context_index]) last_beat_clocks[context_index].push_back(clock_count);
+          in_rx_frame[context_index] = !rx_tlast[context_index];
+        end
+      end
+    end
+  end
+
   // Buffer model, answers six clocks after the handshake
   bit cell_owned[NUM_CELLS];
   bit cell_at_sink[NUM_CELLS];
@@ -201,11 +225,16 @@ module tb;
           fail($sformatf("write to cell %0d not owned by the unit", buffer.write_handle));
         end
         cell_store[buffer.write_handle] = buffer.write_data;
+        write_clocks.push_back(clock_count);
+        write_handles.push_back(int'(buffer.write_handle));
       end
       if (buffer.free_valid && buffer.free_ready) begin
         if (!cell_owned[buffer.free_handle] || cell_at_sink[buffer.free_handle]) begin
           fail($sformatf("free of cell %0d not owned by the unit", buffer.free_handle));
         end
+        exit_clocks.push_back(clock_count);
+        exit_handles.push_back(int'(buffer.free_handle));
+        exit_cells.push_back(cell_store[buffer.free_handle]);
         cell_owned[buffer.free_handle] = 0;
         free_cells.push_back(buffer.free_handle);
         frees++;
@@ -297,6 +326,9 @@ module tb;
         fail($sformatf("flit carries cell %0d not owned by the unit", flit.handle));
       end
       cell_at_sink[flit.handle] = 1;
+      exit_clocks.push_back(clock_count);
+      exit_handles.push_back(int'(flit.handle));
+      exit_cells.push_back(cell_store[flit.handle]);
       if (flit.head) begin
         packet_desc = desc_unpacker_t'(flit.desc);
         packet_cells.delete();
@@ -331,6 +363,7 @@ module tb;
   end
 
   // Recovery model
+  longint frer_request_clocks[int];
   bit seen[int];
   int frer_requests;
   int frer_discards;
@@ -348,6 +381,7 @@ module tb;
         frer_verdict_e verdict;
         key = {frer[context_index].req_stream, frer[context_index].req_sequence};
         frer_requests++;
+        frer_request_clocks[frer[context_index].req_sequence] = clock_count;
         verdict = FRER_PASS;
         if (frer_force_discard > 0 || (frer[context_index].req_tagged && seen.exists(key))) begin
           verdict = FRER_DISCARD;

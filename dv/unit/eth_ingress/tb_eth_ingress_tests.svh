@@ -588,8 +588,249 @@
     check_all();
   endtask
 
+  // Frame of the overrun drop of step 1, which is counted for the port alone
+  function automatic void predict_overrun();
+    frames_sent++;
+    count(STAT_SET_PORT, PORT, STAT_FRAMES_IN);
+    count(STAT_SET_PORT, PORT, DROP_NO_BUFFER);
+  endfunction
+
+  // Cell contents as text, to find a cell's frame
+  function automatic string cell_key(input logic [CELL_BITS-1:0] word);
+    return $sformatf("%064h", word);
+  endfunction
+
+  function automatic string cell_content(input bytes_t data, input int cell_index);
+    logic [CELL_BITS-1:0] word;
+    word = '0;
+    for (int index = 0; index < CELL_BYTES; index++) begin
+      if (cell_index * CELL_BYTES + index < data.size()) word[8*index+:8] = data[cell_index*CELL_BYTES+index];
+    end
+    return cell_key(word);
+  endfunction
+
+  // The context limits of Buffering decide which frames find room. A frame is tracked from its
+  // first beat until the verdict takes it and holds a slot until the drain reads its last cell.
+  // Neither clock is seen at the ports, so the model bounds both from port events:
+  //   verdict after the last beat, the last cell write and the recovery request of the
+  //   previous frame of the context, and before its own recovery request or first leaving cell;
+  //   slot release after the last cell write, the own recovery request and the leaving of the
+  //   cell four places ahead of its last cell, and before its last cell leaves.
+  // A frame whose outcome the bounds leave open takes the outcome seen. A frame that either
+  // limit may have dropped is taken as an overrun, and the drops per stream decide how many
+  // of these the full slots dropped instead.
+  task automatic predict_context_limits(input frame_t frames[$], input int order[2][$]);
+    int head_frame[string];
+    int exit_frame[$];
+    int handle_exits[int][$];
+    longint last_write[int];
+    int first_exit[int];
+    int last_exit[int];
+    int either_per_stream[int];
+    int overruns;
+    int slot_drops;
+    int either_drops;
+    int open_outcomes;
+    int run_frame;
+    int run_cell;
+    foreach (frames[frame_index]) head_frame[cell_content(frames[frame_index].data, 0)] = frame_index;
+
+    // Cells leave in runs of one frame, head cell first
+    run_frame = -1;
+    run_cell = 0;
+    foreach (exit_cells[index]) begin
+      string key;
+      key = cell_key(exit_cells[index]);
+      if (head_frame.exists(key)) begin
+        run_frame = head_frame[key];
+        run_cell = 0;
+      end else begin
+        run_cell++;
+        if (run_frame < 0 || run_cell * CELL_BYTES >= frames[run_frame].data.size()
+            || cell_content(frames[run_frame].data, run_cell) != key) begin
+          fail($sformatf("cell leaving at clock %0d is no cell of frame %0d", exit_clocks[index], run_frame));
+        end
+      end
+      exit_frame.push_back(run_frame);
+      handle_exits[exit_handles[index]].push_back(index);
+      if (!first_exit.exists(run_frame)) first_exit[run_frame] = index;
+      last_exit[run_frame] = index;
+    end
+
+    // A cell write belongs to the frame of the next leaving of its handle
+    foreach (write_handles[index]) begin
+      int handle;
+      handle = write_handles[index];
+      if (!handle_exits.exists(handle) || handle_exits[handle].size() == 0) begin
+        fail($sformatf("cell %0d written at clock %0d never left", handle, write_clocks[index]));
+        continue;
+      end
+      last_write[exit_frame[handle_exits[handle].pop_front()]] = write_clocks[index];
+    end
+
+    overruns = 0;
+    slot_drops = 0;
+    either_drops = 0;
+    open_outcomes = 0;
+    for (int context_index = 0; context_index < 2; context_index++) begin
+      longint first_beat[$];
+      longint verdict_earliest[$];
+      longint verdict_latest[$];
+      longint release_earliest[$];
+      longint release_latest[$];
+      bit stored[$];
+      bit tracked_surely[$];
+      bit tracked_maybe[$];
+      longint next_latest;
+      longint previous_earliest;
+      longint previous_request;
+      if (first_beat_clocks[context_index].size() != order[context_index].size()
+          || last_beat_clocks[context_index].size() != order[context_index].size()) begin
+        fail($sformatf("context %0d: %0d first and %0d last beats seen for %0d frames", context_index,
+                       first_beat_clocks[context_index].size(), last_beat_clocks[context_index].size(),
+                       order[context_index].size()));
+        continue;
+      end
+
+      // Bound the clocks of every frame from its own events
+      foreach (order[context_index][position]) begin
+        int frame_index;
+        frame_index = order[context_index][position];
+        first_beat.push_back(first_beat_clocks[context_index][position]);
+        stored.push_back(last_write.exists(frame_index));
+        verdict_earliest.push_back(last_beat_clocks[context_index][position] + 1);
+        verdict_latest.push_back(0);
+        release_earliest.push_back(0);
+        release_latest.push_back(0);
+        if (stored[position]) begin
+          int tail;
+          if (!last_exit.exists(frame_index)) begin
+            fail($sformatf("frame %0d was stored but no cell of it left", frame_index));
+            stored[position] = 0;
+            continue;
+          end
+          tail = last_exit[frame_index];
+          if (last_write[frame_index] + 1 > verdict_earliest[position]) begin
+            verdict_earliest[position] = last_write[frame_index] + 1;
+          end
+          release_earliest[position] = last_write[frame_index] + 1;
+          if (tail >= 4 && exit_clocks[tail-4] + 1 > release_earliest[position]) begin
+            release_earliest[position] = exit_clocks[tail-4] + 1;
+          end
+          if (frer_request_clocks.exists(frame_index) && frer_request_clocks[frame_index] + 3 > release_earliest[position]) begin
+            release_earliest[position] = frer_request_clocks[frame_index] + 3;
+          end
+          release_latest[position] = exit_clocks[tail] - 1;
+        end
+      end
+
+      // Verdicts of one context come in order, so a frame is judged before the next one
+      next_latest = 64'h7FFF_FFFF_FFFF_FFFF;
+      for (int position = order[context_index].size() - 1; position >= 0; position--) begin
+        int frame_index;
+        frame_index = order[context_index][position];
+        if (frer_request_clocks.exists(frame_index) && frer_request_clocks[frame_index] - 1 < next_latest) begin
+          next_latest = frer_request_clocks[frame_index] - 1;
+        end
+        if (stored[position] && exit_clocks[first_exit[frame_index]] - 1 < next_latest) begin
+          next_latest = exit_clocks[first_exit[frame_index]] - 1;
+        end
+        verdict_latest[position] = next_latest;
+      end
+
+      // Decide each frame in arrival order
+      previous_earliest = 0;
+      previous_request = 0;
+      foreach (order[context_index][position]) begin
+        int frame_index;
+        int waiting_least;
+        int waiting_most;
+        int held_least;
+        int held_most;
+        bit overrun_possible;
+        bit full_possible;
+        frame_index = order[context_index][position];
+        if (previous_earliest + 1 > verdict_earliest[position]) verdict_earliest[position] = previous_earliest + 1;
+        if (previous_request + 3 > verdict_earliest[position]) verdict_earliest[position] = previous_request + 3;
+        waiting_least = 0;
+        waiting_most = 0;
+        held_least = 0;
+        held_most = 0;
+        for (int earlier = 0; earlier < position; earlier++) begin
+          if (tracked_surely[earlier] && verdict_earliest[earlier] >= first_beat[position]) waiting_least++;
+          if (tracked_maybe[earlier] && verdict_latest[earlier] >= first_beat[position]) waiting_most++;
+          if (stored[earlier] && release_earliest[earlier] >= first_beat[position]) held_least++;
+          if (stored[earlier] && release_latest[earlier] >= first_beat[position]) held_most++;
+        end
+        overrun_possible = waiting_most >= 2;
+        full_possible = held_most >= 4 && waiting_least < 2;
+        if (stored[position]) begin
+          if (waiting_least >= 2 || held_least >= 4) begin
+            fail($sformatf("frame %0d stored while its context surely tracked %0d frames and held %0d", frame_index,
+                           waiting_least, held_least));
+          end
+          if (overrun_possible || full_possible) open_outcomes++;
+          tracked_surely.push_back(1);
+          tracked_maybe.push_back(1);
+          predict(frames[frame_index], 0);
+        end else if (!overrun_possible && !full_possible) begin
+          fail($sformatf("frame %0d not stored while its context had room", frame_index));
+          tracked_surely.push_back(1);
+          tracked_maybe.push_back(1);
+          predict(frames[frame_index], 1);
+        end else if (overrun_possible && full_possible) begin
+          if (frames[frame_index].mac_error) begin
+            fail($sformatf("frame %0d with a MAC error not stored, and either limit may have dropped it", frame_index));
+          end
+          either_drops++;
+          either_per_stream[40 + frames[frame_index].data[5]]++;
+          tracked_surely.push_back(0);
+          tracked_maybe.push_back(1);
+          predict_overrun();
+        end else if (overrun_possible) begin
+          if (waiting_least < 2) open_outcomes++;
+          overruns++;
+          tracked_surely.push_back(0);
+          tracked_maybe.push_back(0);
+          predict_overrun();
+        end else begin
+          if (held_least < 4) open_outcomes++;
+          slot_drops++;
+          tracked_surely.push_back(1);
+          tracked_maybe.push_back(1);
+          predict(frames[frame_index], 1);
+        end
+        if (tracked_surely[position]) begin
+          previous_earliest = verdict_earliest[position];
+          previous_request = frer_request_clocks.exists(frame_index) ? frer_request_clocks[frame_index] : 0;
+        end
+      end
+    end
+
+    // Take the drops per stream of the frames that either limit may have dropped
+    foreach (either_per_stream[stream]) begin
+      string key;
+      int seen_drops;
+      int base_drops;
+      key = $sformatf("%0d/%0d/%0d", STAT_SET_STREAM, stream, DROP_NO_BUFFER);
+      seen_drops = counted.exists(key) ? counted[key] : 0;
+      base_drops = expected_counts.exists(key) ? expected_counts[key] : 0;
+      if (seen_drops < base_drops || seen_drops > base_drops + either_per_stream[stream]) begin
+        fail($sformatf("stream %0d: %0d drops for full slots, %0d to %0d expected", stream, seen_drops, base_drops,
+                       base_drops + either_per_stream[stream]));
+      end else if (seen_drops > 0) begin
+        expected_counts[key] = seen_drops;
+      end
+    end
+    $display("  %0d frames found four frames held, %0d found two tracked, %0d found either", slot_drops, overruns,
+             either_drops);
+    $display("  %0d outcomes taken as seen within the bounds", open_outcomes);
+  endtask
+
   // Both contexts with back-to-back beats and random lengths
   task automatic test_line_rate();
+    frame_t frames[$];
+    int order[2][$];
     for (int stream = 0; stream < 8; stream++) begin
       place_stream(48'h0200_0000_0100 + 48'(stream), 12'(stream + 1), stream % 4, 40 + stream);
       set_filter(40 + stream, container_filter(1522), 0);
@@ -598,6 +839,16 @@
     gap_percent = 0;
     fabric_stall_percent = 30;
     stat_stall_percent = 30;
+    for (int context_index = 0; context_index < 2; context_index++) begin
+      first_beat_clocks[context_index].delete();
+      last_beat_clocks[context_index].delete();
+    end
+    write_clocks.delete();
+    write_handles.delete();
+    exit_clocks.delete();
+    exit_handles.delete();
+    exit_cells.delete();
+    frer_request_clocks.delete();
     $display("  200 frames on each context at once");
     for (int index = 0; index < 400; index++) begin
       frame_t frame;
@@ -607,11 +858,14 @@
                                $urandom_range(60, (index % 10 == 0) ? 1522 : 200));
       frame.mac_error = $urandom_range(99) < 3;
       frame.context_index = index % 2;
-      predict(frame, 0);
+      frames.push_back(frame);
+      order[index % 2].push_back(index);
       send_queue[index % 2].push_back(frame);
     end
     wait (send_queue[0].size() == 0 && send_queue[1].size() == 0);
     wait (!driving[0] && !driving[1]);
+    wait_quiet();
+    predict_context_limits(frames, order);
     check_all();
   endtask
 
