@@ -609,16 +609,9 @@
     return cell_key(word);
   endfunction
 
-  // The context limits of Buffering decide which frames find room. A frame is tracked from its
-  // first beat until the verdict takes it and holds a slot until the drain reads its last cell.
-  // Neither clock is seen at the ports, so the model bounds both from port events:
-  //   verdict after the last beat, the last cell write and the recovery request of the
-  //   previous frame of the context, and before its own recovery request or first leaving cell;
-  //   slot release after the last cell write, the own recovery request and the leaving of the
-  //   cell four places ahead of its last cell, and before its last cell leaves.
-  // A frame whose outcome the bounds leave open takes the outcome seen. A frame that either
-  // limit may have dropped is taken as an overrun, and the drops per stream decide how many
-  // of these the full slots dropped instead.
+  // The verdict and slot release clocks are not seen at the ports, so bound them from port events
+  // and take the outcome seen where the bounds leave it open. A drop that either limit may have
+  // caused is taken as an overrun until the drop counts of its stream settle it.
   task automatic predict_context_limits(input frame_t frames[$], input int order[2][$]);
     int head_frame[string];
     int exit_frame[$];
@@ -717,7 +710,8 @@
           if (tail >= 4 && exit_clocks[tail-4] + 1 > release_earliest[position]) begin
             release_earliest[position] = exit_clocks[tail-4] + 1;
           end
-          if (frer_request_clocks.exists(frame_index) && frer_request_clocks[frame_index] + 3 > release_earliest[position]) begin
+          if (frer_request_clocks.exists(frame_index)
+              && frer_request_clocks[frame_index] + 3 > release_earliest[position]) begin
             release_earliest[position] = frer_request_clocks[frame_index] + 3;
           end
           release_latest[position] = exit_clocks[tail] - 1;
