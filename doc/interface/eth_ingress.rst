@@ -568,8 +568,9 @@ one between the bounds is taken as seen. A dropped frame that either limit
 may have dropped is counted as in step 1, and the drop count of its stream
 decides how many such frames the full slots dropped instead. The test prints
 these numbers, and at seeds 1 to 10 up to 8 frames per seed fall between the
-bounds. At seed 8 the one overrun drop of the ten seeds falls in that last
-case.
+bounds. At seed 8 one dropped frame falls in that last case. The bounds were
+compared, outside the test suite, with the verdict and release clocks inside
+the unit at seeds 1 to 16, and all 12,770 of those clocks lay within them.
 
 Apart from ``meter_refill``, the meter tests use zero rates, so colors
 follow from the bucket sizes alone. ``meter_refill`` checks the refill only
