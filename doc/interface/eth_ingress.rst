@@ -231,16 +231,21 @@ are charged to account ``stream`` when the frame hit a stream whose
 ``CONTAINER`` is set, and to account 257 (port to host) otherwise. A frame
 holds at most 48 cells (1,536 bytes).
 
-Each context tracks two frames at a time, one receiving and one waiting for
-its verdict. It can hold four frames with cells (from the first beat until
-they have been sent or freed) and four complete cells that wait for their
-allocation. A frame is dropped with ``DROP_NO_BUFFER`` when:
+Each context tracks two frames at a time, from the first beat of a frame
+until its verdict takes it. It can hold four frames with cells and four
+complete cells that wait for their allocation. A frame holds its place from
+its first beat until the handle of its last cell has been read out for the
+port's output queue of four cells (or for the best-effort pending list), and
+a frame without cells holds it until its verdict. Both places are free again
+for a first beat in the next clock. A frame is dropped with
+``DROP_NO_BUFFER`` when:
 
 * a cell allocation is refused,
 * its first beat arrives while the context already holds four frames,
 * a cell is complete while four cells wait for allocation (only when the
-  buffer manager refuses allocations for a long time, or lookups are held by
-  a commit while the MAC delivers at full clock rate), or
+  buffer manager holds off allocations for a long time, or a commit holds
+  the lookups while a MAC delivers faster than the line rate of the port,
+  see Commit pause), or
 * its first beat arrives while the context tracks two frames, in which case
   its header is not read and it is counted as in step 1.
 
@@ -426,10 +431,22 @@ Commit pause
 
 While ``pause_request`` is high, no frame is admitted to identification or
 to the meter. ``paused`` rises once no frame is left in either pipeline, at
-most 12 clocks after ``pause_request`` (measured at most 2 in the
-``commit`` test), and stays high until ``pause_request`` falls. The MAC
-streams are still accepted during the pause, and frames wait in the
-contexts. The meter walker keeps running.
+most 12 clocks after ``pause_request`` (measured at most 5 in the
+``commit`` test at seeds 1 to 8), and stays high until ``pause_request``
+falls. The MAC streams are still accepted during the pause, and frames wait
+in the contexts. The meter walker keeps running.
+
+A pause of up to 114 clocks, the longest commit of the register chapter
+(Tables, Commit), drops no frame as long as each MAC client stream delivers
+no faster than the line rate of the port (1 Gb/s, one beat per 32 ns). A
+frame then takes at least 224 clocks from its first beat to the first beat
+of the next frame on the same stream, so no frame both starts and ends
+within a pause. A context holds at most one ended frame that waits for its
+lookup and one frame in reception, and the bytes that arrive before the
+lookups catch up fill at most three of the four staged cells. A MAC that
+delivers faster, for example a whole frame at one beat per clock, can fill
+the staged cells or the two tracked frames during a pause, and the frame
+that finds no room is dropped with ``DROP_NO_BUFFER`` (see Buffering).
 
 Registers
 ---------
@@ -504,13 +521,17 @@ staging and queue limits and the commit pause rules.
        and the other context's copy of the same number is then delivered.
    * - ``line_rate``
      - 400 frames on both contexts at one beat per clock, MAC errors, 30 %
-       fabric and statistics back-pressure
+       fabric and statistics back-pressure. Frames that find their context
+       full are dropped with ``DROP_NO_BUFFER`` (below).
    * - ``reset_resync``
      - Reset while both contexts are in mid-frame, a table and a register
        read in the first clock after init, discard up to ``tlast``, then
        traffic
    * - ``commit``
-     - Eight commits under traffic on both contexts, with the pause bound
+     - 120 frames at 1 Gb/s on both contexts and a commit every 50 to 1,500
+       clocks until they end, each pause 40 to 114 clocks long (a third of
+       them 114). ``paused`` must rise within 12 clocks, and every frame must
+       be delivered.
    * - ``meter_shared``
      - 60 frames on one meter from both contexts at one beat per clock.
        Exactly 20 green, 15 yellow and 25 red frames in any order
@@ -530,18 +551,38 @@ Host frames are checked on the best-effort lane with their bytes, port,
 context and length. Only ``host_stall`` stalls that lane, and the testbench
 drives the PTP view as zero, so the ingress timestamp is not covered here.
 
+In ``line_rate`` the fabric back-pressure fills the slots of a context, and
+sometimes its two tracked frames. Which frames are then dropped depends on
+the clocks of the verdict and of the slot release, which are not seen at the
+ports. The model bounds each of them from port events, and decides each
+frame from the bounds of the frames ahead of it on its context. A verdict
+comes after the last beat and the last cell write of the frame and at least
+three clocks after the recovery request of the previous frame, and before
+the recovery request or the first leaving cell of the frame itself or of a
+later frame of the context. A slot is released after the last cell write of
+its frame, at least three clocks after its recovery request and after the
+cell four places ahead of its last cell has left the output queue, and
+before its last cell leaves. A frame that must have found room must be
+stored, a frame that must have found its context full must be dropped, and
+one between the bounds is taken as seen. A dropped frame that either limit
+may have dropped is counted as in step 1, and the drop count of its stream
+decides how many such frames the full slots dropped instead. The test prints
+these numbers, and at seeds 1 to 10 up to 8 frames per seed fall between the
+bounds. At seed 8 one dropped frame falls in that last case. The bounds were
+compared, outside the test suite, with the verdict and release clocks inside
+the unit at seeds 1 to 16, and all 12,770 of those clocks lay within them.
+
 Apart from ``meter_refill``, the meter tests use zero rates, so colors
 follow from the bucket sizes alone. ``meter_refill`` checks the refill only
 with margins of tens of bytes, not to the token. No test covers the walker
-over an idle time near 2\ :sup:`31` ns, the excess rate, or the overrun drop
-of step 1.
+over an idle time near 2\ :sup:`31` ns or the excess rate, and the overrun
+drop of step 1 is not predicted exactly.
 
-The eleven entries of ``tests.txt`` without a known reason pass with
-assertions on. ``commit`` also fails at seeds 1, 2, 4 and 7, which
-``tests.txt`` lists as known issues. At those seeds some frames that arrive
-while a commit pause holds the lookups are dropped with ``DROP_NO_BUFFER``,
-which this chapter allows, but the test expects every frame to be delivered.
-Which of the limits above drops them has not been analysed.
+Every entry of ``tests.txt`` passes with assertions on, ``line_rate`` at
+seeds 1 to 10 and ``commit`` at seeds 1 to 8.
+
+The model of the testbench was written together with the RTL of this unit,
+so it is not an independent check.
 
 The meter's refill arithmetic was compared, outside the test suite, with its
 earlier form of one stage of 24 x 16-bit products. Five runs of a million
