@@ -20,8 +20,11 @@ module kgw_time_base
   localparam int unsigned NANOS_SUM_W = 34;
   localparam int unsigned NUM_CARRIES = 2;
   localparam int unsigned NUM_WRAPS = 4;
+  localparam int unsigned WINDOW_W = INCREMENT_W;
+  localparam int unsigned WINDOW_HIGH_W = NANOS_W - WINDOW_W;
   localparam logic [NANOS_W-1:0] NS_PER_SECOND = NANOS_W'(1_000_000_000);
   localparam logic [INCREMENT_W-1:0] INCREMENT_RESET = INCREMENT_W'(3);
+  localparam logic [WINDOW_HIGH_W-1:0] LAST_WINDOW = NS_PER_SECOND[NANOS_W-1:WINDOW_W] - 1'b1;
 
   // Register map, word offsets
   localparam logic [CSR_ADDR_W-1:0] REG_TIME_NANOS = 10'h000;
@@ -149,16 +152,21 @@ module kgw_time_base
   logic [INCREMENT_W:0] increment_plus_one_q;
   logic [INCREMENT_W:0] amount_kept[NUM_CARRIES];
   logic [INCREMENT_W:0] amount_written[NUM_CARRIES];
-  logic signed [31:0] wrap_q[NUM_CARRIES];
   logic signed [NANOS_SUM_W-1:0] step_nanos_add_q[NUM_CARRIES][NUM_WRAPS];
   logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS+1];
   logic [SECONDS_HIGH_W-1:0] step_seconds_high_up_q[NUM_WRAPS+1];
   logic [LINEAR_W-1:0] step_linear_add_q[NUM_CARRIES];
   logic [LINEAR_W:0] step_threshold_q[NUM_CARRIES];
+  logic step_wrap_always_q[NUM_WRAPS];
+  logic step_wrap_never_q[NUM_WRAPS];
+  logic [WINDOW_HIGH_W-1:0] step_bound_high_q[NUM_WRAPS];
+  logic [WINDOW_HIGH_W-1:0] step_bound_high_less_q[NUM_WRAPS];
+  logic [WINDOW_W-1:0] step_bound_low_q[NUM_WRAPS];
   logic [LINEAR_W-1:0] set_base_q[NUM_CARRIES];
 
   // Signed step offset parts
   logic signed [NANOS_SUM_W-1:0] step_nanos_signed;
+  logic signed [NANOS_SUM_W-1:0] step_bound[NUM_WRAPS];
   logic signed [SECONDS_W-1:0] step_seconds_signed;
   logic [SECONDS_W-1:0] step_seconds_up[NUM_WRAPS+1];
 
@@ -171,9 +179,16 @@ module kgw_time_base
   logic [FRAC_W:0] monotonic_carry_sum_q;
   logic [LINEAR_W-1:0] linear_plain[NUM_CARRIES];
   logic [NANOS_W:0] nanos_plain[NUM_CARRIES];
-  logic signed [31:0] nanos_wrapped[NUM_CARRIES];
+  logic nanos_in_last_window;
+  logic [WINDOW_W:0] nanos_window_sum[NUM_CARRIES];
+  logic nanos_wrap[NUM_CARRIES];
+  logic window_above_bound[NUM_WRAPS];
+  logic window_at_bound[NUM_WRAPS];
+  logic window_just_below_bound[NUM_WRAPS];
+  logic window_low_reached[NUM_CARRIES][NUM_WRAPS];
+  logic step_wrap_fits[NUM_CARRIES][NUM_WRAPS];
   logic [SECONDS_W-1:0] seconds_plus_one;
-  logic signed [NANOS_SUM_W-1:0] nanos_stepped[NUM_CARRIES][NUM_WRAPS];
+  logic [NANOS_W-1:0] nanos_stepped[NUM_CARRIES][NUM_WRAPS];
   logic [SECONDS_W-1:0] seconds_stepped[NUM_WRAPS];
   logic [SECONDS_W-1:0] seconds_sum[NUM_WRAPS+1];
   logic [SECONDS_W-1:0] set_sum[NUM_WRAPS];
@@ -461,6 +476,26 @@ module kgw_time_base
     end
   end
 
+  // Bound on nanos + I + c for each wrap of a step
+  // A step lands in wrap w when nanos + I + c is at least its bound. The bound does not depend
+  // on the increment, so it is split into a window and a byte here, a clock ahead.
+  always_comb begin
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      step_bound[w] = wrap_amount(w) - step_nanos_signed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      step_wrap_always_q[w] <= step_bound[w][NANOS_SUM_W-1] || step_bound[w] == '0;
+      step_wrap_never_q[w] <= !step_bound[w][NANOS_SUM_W-1]
+                              && step_bound[w][NANOS_SUM_W-2:NANOS_W] != '0;
+      step_bound_high_q[w] <= step_bound[w][NANOS_W-1:WINDOW_W];
+      step_bound_high_less_q[w] <= step_bound[w][NANOS_W-1:WINDOW_W] - 1'b1;
+      step_bound_low_q[w] <= step_bound[w][WINDOW_W-1:0];
+    end
+  end
+
   // Form the 64-bit constants for the kept and the written increment apart, so the register
   // decode only picks between them and the upper halves carry no late bit.
   always_comb begin
@@ -473,7 +508,6 @@ module kgw_time_base
   always_ff @(posedge clk) begin
     increment_plus_one_q <= {1'b0, increment_ns_next} + 1'b1;
     for (int c = 0; c < NUM_CARRIES; c++) begin
-      wrap_q[c] <= 32'(increment_ns_next) + 32'(c) - 32'(NS_PER_SECOND);
       if (write_increment) begin
         step_linear_add_q[c] <= add_small(step_linear_q, amount_written[c]);
         step_threshold_q[c] <= subtract_small(step_target_q, amount_written[c]);
@@ -520,6 +554,21 @@ module kgw_time_base
     end
   end
 
+  // Split the nanoseconds into a window of 256 ns and a byte
+  // The nanoseconds stay below 10^9, a multiple of 256, and I + c is at most 256, so only the
+  // last window can wrap and the wrapped value is the low byte of the sum. The step's compares
+  // likewise take the window from the register and only the byte from the sum, which keeps the
+  // carry chain of the nanoseconds sum off the seconds select.
+  assign nanos_in_last_window = nanos_q[NANOS_W-1:WINDOW_W] == LAST_WINDOW;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      window_above_bound[w] = nanos_q[NANOS_W-1:WINDOW_W] > step_bound_high_q[w];
+      window_at_bound[w] = nanos_q[NANOS_W-1:WINDOW_W] == step_bound_high_q[w];
+      window_just_below_bound[w] = nanos_q[NANOS_W-1:WINDOW_W] == step_bound_high_less_q[w];
+    end
+  end
+
   // Both carry cases in parallel, picked late by the carry
   always_comb begin
     for (int c = 0; c < NUM_CARRIES; c++) begin
@@ -527,13 +576,26 @@ module kgw_time_base
       increment = (c == 0) ? {1'b0, increment_ns_q} : increment_plus_one_q;
       linear_plain[c] = linear_q + LINEAR_W'(increment);
       nanos_plain[c] = {1'b0, nanos_q} + (NANOS_W + 1)'(increment);
-      nanos_wrapped[c] = signed'(32'(nanos_q)) + wrap_q[c];
+      nanos_window_sum[c] = {1'b0, nanos_q[WINDOW_W-1:0]} + increment;
+      nanos_wrap[c] = nanos_in_last_window && nanos_window_sum[c][WINDOW_W];
       linear_stepped[c] = linear_q + step_linear_add_q[c];
       step_reached[c] = step_threshold_q[c][LINEAR_W]
                         || linear_q >= step_threshold_q[c][LINEAR_W-1:0];
       set_offset[c] = set_base_q[c] - linear_q;
       for (int w = 0; w < NUM_WRAPS; w++) begin
-        nanos_stepped[c][w] = signed'(NANOS_SUM_W'(nanos_q)) + step_nanos_add_q[c][w];
+        nanos_stepped[c][w] = nanos_q + step_nanos_add_q[c][w][NANOS_W-1:0];
+        window_low_reached[c][w] = nanos_window_sum[c][WINDOW_W-1:0] >= step_bound_low_q[w];
+        if (step_wrap_always_q[w]) begin
+          step_wrap_fits[c][w] = 1'b1;
+        end else if (step_wrap_never_q[w]) begin
+          step_wrap_fits[c][w] = 1'b0;
+        end else if (nanos_window_sum[c][WINDOW_W]) begin
+          step_wrap_fits[c][w] = window_above_bound[w] || window_at_bound[w]
+                                 || (window_just_below_bound[w] && window_low_reached[c][w]);
+        end else begin
+          step_wrap_fits[c][w] = window_above_bound[w]
+                                 || (window_at_bound[w] && window_low_reached[c][w]);
+        end
       end
     end
     // Take the stepped seconds from sums registered a clock ahead, for the seconds of the
@@ -581,11 +643,11 @@ module kgw_time_base
 
   // Pick the wrap whose nanoseconds land in range
   always_comb begin
-    if (!nanos_stepped[carry][3][NANOS_SUM_W-1]) begin
+    if (step_wrap_fits[carry][3]) begin
       wrap_select = 2'd3;
-    end else if (!nanos_stepped[carry][2][NANOS_SUM_W-1]) begin
+    end else if (step_wrap_fits[carry][2]) begin
       wrap_select = 2'd2;
-    end else if (!nanos_stepped[carry][1][NANOS_SUM_W-1]) begin
+    end else if (step_wrap_fits[carry][1]) begin
       wrap_select = 2'd1;
     end else begin
       wrap_select = 2'd0;
@@ -608,7 +670,7 @@ module kgw_time_base
       seconds_rolled_q <= 1'b0;
       set_applied_q <= 1'b0;
     end else begin
-      seconds_rolled_q <= !apply_set && !apply_step && !nanos_wrapped[carry][31];
+      seconds_rolled_q <= !apply_set && !apply_step && nanos_wrap[carry];
       set_applied_q <= apply_set;
       monotonic_q <= monotonic_q + TIME_W'(increment_ns_q) + TIME_W'(monotonic_carry);
       step_valid_q <= apply_set || apply_step;
@@ -620,16 +682,16 @@ module kgw_time_base
         step_offset_q <= set_offset[carry];
       end else if (apply_step) begin
         seconds_q <= seconds_stepped[wrap_select];
-        nanos_q <= NANOS_W'(nanos_stepped[carry][wrap_select]);
+        nanos_q <= nanos_stepped[carry][wrap_select];
         fraction_q <= fraction_sum;
         linear_q <= linear_stepped[carry];
         step_offset_q <= step_linear_q;
       end else begin
         fraction_q <= fraction_sum;
         linear_q   <= linear_plain[carry];
-        if (!nanos_wrapped[carry][31]) begin
+        if (nanos_wrap[carry]) begin
           seconds_q <= seconds_plus_one;
-          nanos_q   <= NANOS_W'(nanos_wrapped[carry]);
+          nanos_q   <= NANOS_W'(nanos_window_sum[carry][WINDOW_W-1:0]);
         end else begin
           nanos_q <= NANOS_W'(nanos_plain[carry]);
         end

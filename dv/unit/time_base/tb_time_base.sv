@@ -131,6 +131,7 @@ module tb;
   longint unsigned m_snap_linear;
   logic [31:0] m_snap_monotonic;
   int applied_steps;
+  longint signed last_step_total;
   int applied_sets;
 
   localparam int JOB_NONE = 0;
@@ -346,6 +347,8 @@ module tb;
         total -= NS_PER_SECOND;
         seconds_wide += 1;
       end
+      last_step_total = longint'(m_nanos) + longint'(increment)
+                        + (m_step_negative ? -longint'(m_step_nanos) : longint'(m_step_nanos));
       next_seconds = seconds_wide[47:0];
       next_nanos = total;
       next_linear = m_linear + increment + step_offset_value();
@@ -701,6 +704,92 @@ module tb;
     end
   endtask
 
+  // Step so that nanos + I + c plus the offset lands exactly on an edge of the normalization
+  task automatic step_to_edge(input int unsigned increment, input logic [31:0] fraction,
+                              input logic [47:0] seconds_start, input longint signed nanos_wanted,
+                              input longint signed landing, input logic [31:0] step_seconds);
+    logic [47:0] seconds;
+    logic [31:0] nanos;
+    longint unsigned linear;
+    longint signed second;
+    longint signed per_clock;
+    longint signed highest;
+    longint signed clocks;
+    longint signed nanos_at_step;
+    longint signed step_nanos;
+    bit negative;
+    bit found;
+
+    second = longint'(NS_PER_SECOND);
+    per_clock = longint'(increment) + (fraction == 32'hFFFF_FFFF ? 1 : 0);
+    set_increment(increment, fraction);
+
+    // Shift the start by a nanosecond until nanos + I + c allows the landing
+    found = 1'b0;
+    for (int attempt = 0; attempt < 3 && !found; attempt++) begin
+      set_time(seconds_start, 32'((nanos_wanted - 300 * per_clock + attempt + second) % second));
+      read_time(seconds, nanos, linear);
+
+      // Take the last clock whose nanos + I + c is at most the wanted value and has not wrapped
+      highest = (nanos_wanted < second - 1 + per_clock) ? nanos_wanted : second - 1 + per_clock;
+      clocks = (highest - longint'(nanos)) / per_clock;
+      nanos_at_step = longint'(nanos) + clocks * per_clock;
+      negative = landing < nanos_at_step;
+      step_nanos = negative ? nanos_at_step - landing : landing - nanos_at_step;
+      found = clocks >= 100 && step_nanos < second;
+    end
+    if (!found) begin
+      fail($sformatf("step_edges: no step from %0d lands at %0d", nanos_at_step, landing));
+      return;
+    end
+
+    $display("step_edges: I %0d, nanos + I + c = %0d, offset %s%0d.%09d, lands at %0d", per_clock,
+             nanos_at_step, negative ? "-" : "+", step_seconds, step_nanos, landing);
+    arm_step(linear + longint'(clocks * per_clock), step_seconds, 32'(step_nanos),
+             negative);
+    wait_step_applied(int'(clocks) + 50);
+    if (last_step_total != landing) begin
+      fail($sformatf("step_edges: step landed at %0d, wanted %0d", last_step_total, landing));
+    end
+    wait_cycles(5);
+  endtask
+
+  task automatic test_step_edges();
+    int unsigned increments[4] = '{1, 255, 254, 137};
+    logic [31:0] fractions[4] = '{32'h0, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+    longint signed second;
+    second = longint'(NS_PER_SECOND);
+    $display("step_edges: steps that land on each edge of the nanosecond range");
+    for (int index = 0; index < 4; index++) begin
+      int unsigned increment;
+      logic [31:0] fraction;
+      increment = increments[index];
+      fraction = fractions[index];
+
+      // From the middle of a second, across both edges
+      step_to_edge(increment, fraction, 48'h00_0000_FF_FFFF, 80_000, second - 1, 0);
+      step_to_edge(increment, fraction, 48'h00_0000_FF_FFFF, 80_000, second, 1);
+      step_to_edge(increment, fraction, 48'h00_0000_FF_FFFF, 80_120, second + 1, 0);
+      step_to_edge(increment, fraction, 48'h00_0001_00_0000, 80_000, 0, 1);
+      step_to_edge(increment, fraction, 48'h00_0001_00_0000, 80_120, -1, 0);
+      step_to_edge(increment, fraction, 48'h00_0001_00_0000, 300_000_255, 1, 0);
+
+      // From the last window of a second
+      step_to_edge(increment, fraction, 48'h00_0001_00_0000, second - 1, 0, 0);
+      step_to_edge(increment, fraction, 48'h00_0001_00_0000, second - 1, 1, 1);
+      step_to_edge(increment, fraction, 48'h00_0000_FF_FFFF, second - 1, second - 1, 0);
+      step_to_edge(increment, fraction, 48'hFFFF_FFFF_FFFF, second - 1, second, 0);
+
+      // From a sum past the end of the second
+      step_to_edge(increment, fraction, 48'h00_0001_00_0000, 2 * second, second - 1, 1);
+      step_to_edge(increment, fraction, 48'h00_0000_FF_FFFF, 2 * second, second, 0);
+      step_to_edge(increment, fraction, 48'hFFFF_FFFF_FFFF, 2 * second, 2 * second - 1, 0);
+      if (increment > 1) begin
+        step_to_edge(increment, fraction, 48'h00_0000_FF_FFFF, 2 * second, 2 * second, 2);
+      end
+    end
+  endtask
+
   task automatic test_step_past();
     logic [31:0] status;
     $display("step_past: a target already passed applies once arming ends");
@@ -933,6 +1022,7 @@ module tb;
       "step_forward": test_step_forward();
       "step_backward": test_step_backward();
       "step_past": test_step_past();
+      "step_edges": test_step_edges();
       "set_time": test_set_time();
       "pulse": test_pulse();
       "errors": test_errors();
