@@ -161,6 +161,7 @@ module kgw_time_base
   logic step_wrap_never_q[NUM_WRAPS];
   logic [WINDOW_HIGH_W-1:0] step_bound_high_q[NUM_WRAPS];
   logic [WINDOW_HIGH_W-1:0] step_bound_high_less_q[NUM_WRAPS];
+  logic [WINDOW_HIGH_W-1:0] step_bound_high_less_two_q[NUM_WRAPS];
   logic [WINDOW_W-1:0] step_bound_low_q[NUM_WRAPS];
   logic [LINEAR_W-1:0] set_base_q[NUM_CARRIES];
 
@@ -182,9 +183,13 @@ module kgw_time_base
   logic nanos_in_last_window;
   logic [WINDOW_W:0] nanos_window_sum[NUM_CARRIES];
   logic nanos_wrap[NUM_CARRIES];
-  logic window_above_bound[NUM_WRAPS];
-  logic window_at_bound[NUM_WRAPS];
-  logic window_just_below_bound[NUM_WRAPS];
+  logic [WINDOW_HIGH_W-1:0] window_next;
+  logic window_above_next[NUM_WRAPS];
+  logic window_at_next[NUM_WRAPS];
+  logic window_just_below_next[NUM_WRAPS];
+  logic window_above_q[NUM_WRAPS];
+  logic window_at_q[NUM_WRAPS];
+  logic window_just_below_q[NUM_WRAPS];
   logic window_low_reached[NUM_CARRIES][NUM_WRAPS];
   logic step_wrap_fits[NUM_CARRIES][NUM_WRAPS];
   logic [SECONDS_W-1:0] seconds_plus_one;
@@ -492,6 +497,7 @@ module kgw_time_base
                               && step_bound[w][NANOS_SUM_W-2:NANOS_W] != '0;
       step_bound_high_q[w] <= step_bound[w][NANOS_W-1:WINDOW_W];
       step_bound_high_less_q[w] <= step_bound[w][NANOS_W-1:WINDOW_W] - 1'b1;
+      step_bound_high_less_two_q[w] <= step_bound[w][NANOS_W-1:WINDOW_W] - WINDOW_HIGH_W'(2);
       step_bound_low_q[w] <= step_bound[w][WINDOW_W-1:0];
     end
   end
@@ -557,15 +563,37 @@ module kgw_time_base
   // Split the nanoseconds into a window of 256 ns and a byte
   // The nanoseconds stay below 10^9, a multiple of 256, and I + c is at most 256, so only the
   // last window can wrap and the wrapped value is the low byte of the sum. The step's compares
-  // likewise take the window from the register and only the byte from the sum, which keeps the
-  // carry chain of the nanoseconds sum off the seconds select.
+  // likewise take the window compares from registers and only the byte from the sum, which keeps
+  // the carry chain of the nanoseconds sum off the seconds select.
   assign nanos_in_last_window = nanos_q[NANOS_W-1:WINDOW_W] == LAST_WINDOW;
 
+  // Compare the window of the next clock with the step bounds, a clock ahead
+  // No step is applied in the clock after another one, so the step only needs the window of a
+  // time set, of a wrap (zero) or of a plain update (this window plus the carry of its byte).
   always_comb begin
+    window_next = apply_set ? set_nanos_q[NANOS_W-1:WINDOW_W] : nanos_q[NANOS_W-1:WINDOW_W];
     for (int w = 0; w < NUM_WRAPS; w++) begin
-      window_above_bound[w] = nanos_q[NANOS_W-1:WINDOW_W] > step_bound_high_q[w];
-      window_at_bound[w] = nanos_q[NANOS_W-1:WINDOW_W] == step_bound_high_q[w];
-      window_just_below_bound[w] = nanos_q[NANOS_W-1:WINDOW_W] == step_bound_high_less_q[w];
+      if (!apply_set && nanos_wrap[carry]) begin
+        window_above_next[w] = 1'b0;
+        window_at_next[w] = step_bound_high_q[w] == '0;
+        window_just_below_next[w] = step_bound_high_less_q[w] == '0;
+      end else if (!apply_set && nanos_window_sum[carry][WINDOW_W]) begin
+        window_above_next[w] = window_next >= step_bound_high_q[w];
+        window_at_next[w] = window_next == step_bound_high_less_q[w];
+        window_just_below_next[w] = window_next == step_bound_high_less_two_q[w];
+      end else begin
+        window_above_next[w] = window_next > step_bound_high_q[w];
+        window_at_next[w] = window_next == step_bound_high_q[w];
+        window_just_below_next[w] = window_next == step_bound_high_less_q[w];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < NUM_WRAPS; w++) begin
+      window_above_q[w] <= window_above_next[w];
+      window_at_q[w] <= window_at_next[w];
+      window_just_below_q[w] <= window_just_below_next[w];
     end
   end
 
@@ -590,11 +618,11 @@ module kgw_time_base
         end else if (step_wrap_never_q[w]) begin
           step_wrap_fits[c][w] = 1'b0;
         end else if (nanos_window_sum[c][WINDOW_W]) begin
-          step_wrap_fits[c][w] = window_above_bound[w] || window_at_bound[w]
-                                 || (window_just_below_bound[w] && window_low_reached[c][w]);
+          step_wrap_fits[c][w] = window_above_q[w] || window_at_q[w]
+                                 || (window_just_below_q[w] && window_low_reached[c][w]);
         end else begin
-          step_wrap_fits[c][w] = window_above_bound[w]
-                                 || (window_at_bound[w] && window_low_reached[c][w]);
+          step_wrap_fits[c][w] = window_above_q[w]
+                                 || (window_at_q[w] && window_low_reached[c][w]);
         end
       end
     end
