@@ -34,9 +34,10 @@ module kgw_buf_mgr_cell_ram
 
     logic [REQUESTERS-1:0] request;
     logic [REQUESTERS-1:0] grant;
-    logic [REQUESTER_W-1:0] grant_index;
+    logic [REQUESTER_W-1:0] unused_grant_index;
     logic [ROW_W-1:0] granted_row;
     logic [CELL_BITS-1:0] granted_data;
+    logic [CLIENT_W-1:0] granted_client;
     logic access_valid;
     logic access_write;
     logic [ROW_W-1:0] access_row;
@@ -63,7 +64,7 @@ module kgw_buf_mgr_cell_ram
         .req(request),
         .advance(1'b1),
         .grant(grant),
-        .grant_index(grant_index)
+        .grant_index(unused_grant_index)
     );
 
     assign bank_grant[bank] = grant;
@@ -80,6 +81,16 @@ module kgw_buf_mgr_cell_ram
       end
     end
 
+    // Encode the granted client from the one-hot grant
+    always_comb begin
+      granted_client = '0;
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        if (grant[client] || grant[NUM_CLIENTS+client]) begin
+          granted_client = granted_client | CLIENT_W'(client);
+        end
+      end
+    end
+
     // Register the access
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -93,12 +104,14 @@ module kgw_buf_mgr_cell_ram
 
     always_ff @(posedge clk) begin
       if (|grant) begin
-        access_write <= grant_index < REQUESTER_W'(NUM_CLIENTS);
-        access_row <= granted_row;
+        access_row  <= granted_row;
         access_data <= granted_data;
-        access_client <= (grant_index < REQUESTER_W'(NUM_CLIENTS))
-            ? CLIENT_W'(grant_index) : CLIENT_W'(grant_index - REQUESTER_W'(NUM_CLIENTS));
       end
+
+      // Load the kind and client in every clock, since they are read only behind access_valid.
+      // Leaving out the enable keeps the wide fan-out of the grant's OR off these paths.
+      access_write  <= |grant[NUM_CLIENTS-1:0];
+      access_client <= granted_client;
       if (access_valid) begin
         read_client <= access_client;
       end
