@@ -90,7 +90,7 @@ module kgw_can_ingress_policer
   time_t s5_elapsed;
   logic [TOKEN_W-1:0] s5_tokens;
   logic [TOKEN_W-1:0] s6_tokens;
-  logic [TOKEN_W-1:0] s7_tokens;
+  logic [TOKEN_W-1:0] s7_tokens_older;
   logic [RATE_W-1:0] s5_rate;
   logic [BURST_W-1:0] s5_burst;
   logic [RECORD_LEN_W-1:0] s5_bytes;
@@ -106,7 +106,7 @@ module kgw_can_ingress_policer
   logic [SUM_W-1:0] s7_gain_less_cap;
   logic [SUM_W-1:0] s7_gain_less_cost;
   logic [SUM_W-1:0] s7_cap_minus_cost;
-  logic [HISTORY:0] s7_forward_hit;
+  logic s7_hit_last;
   update_t s8_update;
   logic s8_pass;
   update_t [HISTORY:1] history;
@@ -131,6 +131,7 @@ module kgw_can_ingress_policer
   logic [TOKEN_W-1:0] s6_cost;
   logic [HISTORY:0] s6_forward_hit;
   logic [HISTORY:0] s6_newest_hit;
+  logic [TOKEN_W-1:0] s6_tokens_older;
 
   // Seventh stage
   logic [TOKEN_W-1:0] s7_tokens_in;
@@ -364,6 +365,18 @@ module kgw_can_ingress_policer
     end
   end
 
+  // Take the tokens of an older write a stage early
+  // The writes of age 1 and older are already known here, so only the write of the seventh
+  // stage itself is picked in its loop.
+  always_comb begin
+    s6_tokens_older = (s6_newest_hit == '0) ? s6_tokens : '0;
+    s6_tokens_older = s6_tokens_older | ({TOKEN_W{s6_newest_hit[1]}} & s8_update.value.tokens);
+    for (int age = 2; age <= HISTORY; age++) begin
+      s6_tokens_older = s6_tokens_older
+                        | ({TOKEN_W{s6_newest_hit[age]}} & history[age-1].value.tokens);
+    end
+  end
+
   // Stage 6 to 7
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -388,24 +401,18 @@ module kgw_can_ingress_policer
     s7.forward <= s6.forward;
     s7_unlimited <= s6_unlimited;
     s7_last <= s6_last;
-    s7_tokens <= s6_tokens;
+    s7_tokens_older <= s6_tokens_older;
     s7_gain <= s6_gain_full[TOKEN_W-1:0];
     s7_gain_over <= s6_gain_full[GAIN_W-1:TOKEN_W] != '0;
     s7_cap <= s6_cap;
     s7_gain_less_cap <= s6_gain_less_cap;
     s7_gain_less_cost <= s6_gain_less_cost;
     s7_cap_minus_cost <= SUM_W'(s6_cap) - SUM_W'(s6_cost);
-    s7_forward_hit <= s6_newest_hit;
+    s7_hit_last <= s6_newest_hit[0];
   end
 
   // Tokens from the newest write of this bucket since its RAM read
-  always_comb begin
-    s7_tokens_in = (s7_forward_hit == '0) ? s7_tokens : '0;
-    for (int age = 1; age <= HISTORY; age++) begin
-      s7_tokens_in = s7_tokens_in | ({TOKEN_W{s7_forward_hit[age]}} & history[age].value.tokens);
-    end
-    s7_tokens_in = s7_tokens_in | ({TOKEN_W{s7_forward_hit[0]}} & s8_update.value.tokens);
-  end
+  assign s7_tokens_in = s7_hit_last ? s8_update.value.tokens : s7_tokens_older;
 
   // Refill to the cap, then take the frame's cost if it fits
   assign s7_sum = s7_tokens_in + s7_gain;
