@@ -410,6 +410,8 @@ clock-by-clock model of the rules above and compares every ``time_bus`` field,
 ``time_ns``, ``pulse_out`` and every register answer in every clock. Its tests
 cover rate changes, the carry into the seconds and the 2^48 wrap, the atomic
 read, forward and backward steps with every kind of nanosecond normalization,
-a target already passed, cancels, a set while a step is armed, sets, pulse
+steps whose sum lands exactly on each edge of the nanosecond range (with
+increments of 1, 137, 254 and 255 ns, with and without a fraction carry), a target
+already passed, cancels, a set while a step is armed, sets, pulse
 timing across steps, every refusal, random sequences, and a reset with a step
 armed followed by an access in the first clock after reset.
