@@ -25,6 +25,12 @@ UNIT_DEFAULT_SECONDS = 10.0
 # compiles the same files as the build it was copied from and finds them in the compiler cache
 OUTPUT_GROUPS = 4
 
+# Compile the simulator's runtime library at -O2 rather than its default of -Os, so that the assertion
+# control query, which every state of a concurrent sequence makes each clock, has its helpers inlined.
+# The generated model stays at -Os, because the largest group of the top level takes much longer to
+# compile at -O2 than the top-level tests gain.
+MAKE_OPTIONS = ["OPT_GLOBAL=-O2"]
+
 
 class Test:
     def __init__(self, build, name, seed, known):
@@ -92,9 +98,23 @@ def compiler_environment():
     return env
 
 
+def clear_other_objects(out):
+    """Delete objects compiled with other make options, because make would keep them and a precompiled
+    header of other options fails the build."""
+    stamp = out / "make_options.txt"
+    wanted = " ".join(MAKE_OPTIONS) + "\n"
+    if stamp.is_file() and stamp.read_text() == wanted:
+        return
+    for pattern in ("*.o", "*.a", "*.gch"):
+        for path in out.glob(pattern):
+            path.unlink()
+    stamp.write_text(wanted)
+
+
 def build(name, folder, timeout, cores):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
+    clear_other_objects(out)
     command = [
         "verilator", "--binary", "--assert", "--timing", "-j", str(cores), "-Wno-fatal",
         "--top-module", "tb", "-f", str((folder / "files.f").relative_to(ROOT)),
@@ -102,6 +122,8 @@ def build(name, folder, timeout, cores):
         "--output-groups", str(OUTPUT_GROUPS),
         "--Mdir", str(out.relative_to(ROOT)), "-o", "Vtb",
     ]
+    for option in MAKE_OPTIONS:
+        command += ["-MAKEFLAGS", option]
     start = time.time()
     code, timed_out = run_limited(command, out / "build.log", timeout, compiler_environment())
     if timed_out:
