@@ -457,6 +457,11 @@ timestamp that finds the queue full is lost and counted in
 are both applied. The same handshakes are signaled on ``timestamp_valid``
 in the clock they happen, whether or not the queue has room.
 
+A tagged frame that is dropped as oversize (at entry or at the head, by its
+length or by its window) never has a first-word handshake. It gets no
+timestamp, raises no ``timestamp_valid`` and does not count in
+``TIMESTAMP_LOST``.
+
 Time steps
 ----------
 
@@ -583,5 +588,11 @@ engine, its gate, its guard band and its container time, and that no class
 ranking above it had a frame ready when it started. It checks every cell
 read and free against the cells the unit owns, and at the end of each test
 that every cell came back, every drop was counted and every timestamp
-matches. No make target measures this unit's coverage yet, and formal
+matches. In every clock it compares ``timestamp_valid`` and
+``timestamp_tag`` of both interfaces with the first-word handshakes of
+tagged frames, and at the end of each test it requires exactly one report
+for every tagged frame sent and none for a tagged frame dropped. The
+``oversize`` and ``window_oversize`` tests send tagged frames that are
+dropped at entry, at the head by a lowered ``max_length`` and at the head by
+the window rule. No make target measures this unit's coverage yet, and formal
 proofs and a top-level run have not been done for it.

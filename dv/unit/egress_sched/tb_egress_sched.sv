@@ -68,11 +68,8 @@ module tb;
   logic tx_preempt_tready;
   logic hold_request;
   logic [NUM_TC-1:0] gate_state;
-  // Read by the host port at the top level
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] timestamp_valid;
   logic [1:0][7:0] timestamp_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   kgw_egress_sched #(
     .PORT(PORT)

@@ -9,6 +9,7 @@
     longint container_time;
     bit timestamp_request;
     logic [7:0] timestamp_tag;
+    int timestamp_reports;
     logic [7:0] stream;
     int lane;
     cell_t handles[$];
@@ -101,6 +102,7 @@
     frame.container_time = request.container_time;
     frame.timestamp_request = request.timestamp_request;
     frame.timestamp_tag = 8'(frame.id);
+    frame.timestamp_reports = 0;
     frame.stream = request.stream;
     length = request.length;
     frame.lane = request.from_host ? 1 : 0;
@@ -286,6 +288,7 @@
     longint time_ns;
   } timestamp_expect_t;
   timestamp_expect_t timestamp_expect[$];
+  int timestamp_pulses;
 
   function automatic logic mac_ready(int engine);
     unique case (mac_mode[engine])
@@ -451,6 +454,11 @@
     logic [1:0][31:0] data;
     logic [1:0][3:0] keep;
     logic [1:0] last;
+    logic [1:0] stamp_expected;
+    logic [1:0][7:0] stamp_tag_expected;
+    int stamp_id[2];
+    stamp_expected = '0;
+    stamp_tag_expected = '0;
     valid = {tx_preempt_tvalid, tx_express_tvalid};
     ready = {tx_preempt_tready, tx_express_tready};
     data = {tx_preempt_tdata, tx_express_tdata};
@@ -489,6 +497,9 @@
           if (rx_bytes[engine].size() == 0 && rx_id[engine] >= 0 && frames[rx_id[engine]].timestamp_request) begin
             timestamp_expect.push_back('{tag: frames[rx_id[engine]].timestamp_tag,
                                          time_ns: longint'(time_bus.linear_ns) + timestamp_correction_model});
+            stamp_expected[engine] = 1'b1;
+            stamp_tag_expected[engine] = frames[rx_id[engine]].timestamp_tag;
+            stamp_id[engine] = rx_id[engine];
           end
           if (!last[engine] && keep[engine] != 4'hF) begin
             fail($sformatf("engine %0d: partial tkeep %b before the last beat", engine, keep[engine]));
@@ -505,6 +516,19 @@
           if (last[engine]) begin
             rx_in_frame[engine] = 1'b0;
             frame_complete(engine);
+          end
+        end
+      end
+
+      // Check the timestamp handshake against the first-word handshakes of tagged frames
+      for (int engine = 0; engine < 2; engine++) begin
+        if (timestamp_valid[engine] !== stamp_expected[engine]) begin
+          fail($sformatf("timestamp_valid[%0d] %b, expected %0d", engine, timestamp_valid[engine], stamp_expected[engine]));
+        end else if (stamp_expected[engine]) begin
+          timestamp_pulses++;
+          frames[stamp_id[engine]].timestamp_reports++;
+          if (timestamp_tag[engine] !== stamp_tag_expected[engine]) begin
+            fail($sformatf("timestamp_tag[%0d] %02h, expected %02h", engine, timestamp_tag[engine], stamp_tag_expected[engine]));
           end
         end
       end

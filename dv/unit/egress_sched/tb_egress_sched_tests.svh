@@ -42,6 +42,7 @@
     override_valid = 1'b0;
     model_hold_level = 1'b0;
     timestamp_expect.delete();
+    timestamp_pulses = 0;
     stat_count.delete();
     frames_out = 0;
     express_frames = 0;
@@ -227,6 +228,33 @@
   task automatic check_timestamps();
     logic [31:0] count;
     logic [31:0] lost;
+    int tagged_sent;
+    int tagged_dropped;
+
+    // Expect one report per tagged frame sent and none for a tagged frame dropped
+    tagged_sent = 0;
+    tagged_dropped = 0;
+    foreach (frames[id]) begin
+      if (frames[id].timestamp_request) begin
+        if (frames[id].sent) begin
+          tagged_sent++;
+        end else begin
+          tagged_dropped++;
+        end
+        if (frames[id].timestamp_reports != (frames[id].sent ? 1 : 0)) begin
+          fail($sformatf("tagged frame %0d (%s) gave %0d timestamp reports", id, frames[id].sent ? "sent" : "dropped",
+                         frames[id].timestamp_reports));
+        end
+      end
+    end
+    $display("timestamps: %0d tagged frames sent, %0d tagged frames dropped, %0d reports on timestamp_valid",
+             tagged_sent, tagged_dropped, timestamp_pulses);
+    if (timestamp_pulses != timestamp_expect.size()) begin
+      fail($sformatf("%0d reports on timestamp_valid, %0d first-word handshakes of tagged frames", timestamp_pulses,
+                     timestamp_expect.size()));
+    end
+
+    // Read the queue back through the registers
     csr_read(REG_TIMESTAMP_LOST, lost);
     if (int'(lost) != ((timestamp_expect.size() > 8) ? timestamp_expect.size() - 8 : 0)) begin
       fail($sformatf("%0d timestamps counted lost, %0d captured with room for 8", lost, timestamp_expect.size()));
@@ -554,17 +582,21 @@
     mac_mode[0] = 0;
     mac_mode[1] = 0;
     set_class(3, 1'b0, 1'b0, 200, 1536);
+
+    // Tag two frames dropped at entry and two that are sent
     for (int index = 0; index < 10; index++) begin
-      void'(make_frame(3, (index % 2 == 0) ? 300 : 150, 1'b1, 0));
+      void'(make_frame(3, (index % 2 == 0) ? 300 : 150, 1'b1, 0, index < 4));
     end
-    void'(make_frame(7, 1200, 1'b0, 0));
+    void'(make_frame(7, 1200, 1'b0, 0, 1'b1));
     wait_clocks(3000);
     entries.push_back(entry(125_000, 8'hF7, GATE_OP_SET));
     arm_schedule(entries, 125_000, 0);
     wait_swap();
     gate_check_enable = 1'b1;
+
+    // Tag frames that wait behind a closed gate, of which those over 140 bytes are dropped at the head
     for (int index = 0; index < 6; index++) begin
-      void'(make_frame(3, 120 + index * 10, 1'b1, 0));
+      void'(make_frame(3, 120 + index * 10, 1'b1, 0, 1'b1));
     end
     wait_clocks(2000);
     set_class(3, 1'b0, 1'b0, 140, 1536);
@@ -603,9 +635,9 @@
     // The limit of class 2 is 9,936 ns. A frame of 1,220 bytes (9,952 ns) is within the window
     // but not within the margin, and one of 1,180 bytes (9,632 ns) fits.
     $display("window_oversize: queueing long and short frames");
-    long_frames.push_back(make_frame(2, 1500, 1'b1, 0));
+    long_frames.push_back(make_frame(2, 1500, 1'b1, 0, 1'b1));
     long_frames.push_back(make_frame(2, 1220, 1'b0, longint'(time_bus.linear_ns)));
-    short_frames.push_back(make_frame(2, 1180, 1'b1, 0));
+    short_frames.push_back(make_frame(2, 1180, 1'b1, 0, 1'b1));
     for (int index = 0; index < 6; index++) begin
       short_frames.push_back(make_frame(2, 200 + 50 * index, 1'b1, 0));
     end
