@@ -410,9 +410,30 @@ wait for a list that opens it.
 
 A head frame whose wire time is more than its class's window less 64 ns is
 dropped at the head, whatever its gate, with one ``DROP_OVERSIZE`` event, in
-the same way as a frame above ``max_length``. The 64 ns cover the start
-allowance of the guard band and the clocks from a gate opening to the first
-word. The classes behind the dropped frame go on as usual.
+the same way as a frame above ``max_length``. The classes behind the dropped
+frame go on as usual.
+
+The margin is not cut to the 32 ns start allowance of the guard band, because
+the earliest start after a gate opens is not fixed. A frame starts only in a
+clock, and the guard band judges it by ``linear_ns`` of that clock, so the
+start trails the opening by the phase of the clock against the opening (up
+to one time increment). For a run of eight entries it trails by a few clocks
+more, because the lookahead sees the end of such a run only once the run has
+begun. When the cycle time is a whole number of time increments (a cycle
+of 126 us at 3 ns per clock, for example), the phase is the same in every
+cycle. With a
+margin of 32 ns, a frame that misses by the phase would then wait at the head
+for good and block its class, which is what this rule is there to prevent.
+The unit keeps the fixed 64 ns, and a frame whose wire time lies within the
+last 64 ns of the window is dropped, even where a more favorable phase would
+have let it through.
+
+The ``window_boundary`` test queues frames exactly at the limit and 1 ns over
+it, at one byte per ns, for a class opened by one entry of 1,200 ns and a
+class opened by eight entries of 150 ns. At the reset time increment of 3 ns
+per clock, the frame at the limit was offered 11 ns after its gate opened in
+the first case and 25 ns after it in the second, and it ended 53 ns and 39 ns
+before the gate closed. The frames over the limit were dropped.
 
 The windows of a list are worked out when its change is armed, by a walk of
 the admin bank that reads one entry every 3 clocks while the lookahead and
@@ -537,6 +558,11 @@ Limits
   the adjusted base time closer than the margin.
 - Entries shorter than about 10 ns per entry on average cannot be walked in
   real time, and the gate states of such entries may be shown late.
+- The delay from a gate opening to the start of a frame is counted in
+  clocks, so it grows with the time increment. The 64 ns margin of the window
+  rule was checked only at the reset increment of 3 ns per clock. With a much
+  larger increment, a frame just inside the limit can miss every opening and
+  wait at the head of its class.
 
 Verification
 ------------
@@ -582,6 +608,10 @@ runner does.
      - every such frame
      - every such frame
      - ``window_oversize``
+   * - Frames exactly at the window limit sent, 1 ns over it dropped
+     - every such frame
+     - every such frame
+     - ``window_boundary``
 
 The model also checks, for every frame, its bytes, its class order, its
 engine, its gate, its guard band and its container time, and that no class

@@ -679,6 +679,64 @@
     final_checks();
   endtask
 
+  // Frames at the window limit and one byte over it, for a run of one entry and a run of eight
+  task automatic test_window_boundary();
+    gate_entry_t entries[$];
+    int at_limit[$];
+    int over_limit[$];
+    longint limit;
+    mac_mode[0] = 0;
+    mac_mode[1] = 0;
+
+    // Use one ns per byte so that the limit is met to the nanosecond
+    byte_time_model = 1;
+    csr_write(REG_BYTE_TIME, 32'(byte_time_model));
+
+    // Class 7 open for one entry of 1,200 ns, class 6 for eight entries of 150 ns
+    $display("window_boundary: arming a list with 1,200 ns windows for classes 7 and 6");
+    entries.push_back(entry(1_200, 8'h80, GATE_OP_SET));
+    for (int index = 0; index < 8; index++) begin
+      entries.push_back(entry(150, 8'h40, GATE_OP_SET));
+    end
+    entries.push_back(entry(122_600, 8'h3F, GATE_OP_SET));
+    arm_schedule(entries, 125_000, 0);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    limit = window_limit_at(longint'(time_bus.linear_ns), 7);
+    if (limit != 1_200 - WINDOW_MARGIN_NS || window_limit_at(longint'(time_bus.linear_ns), 6) != limit) begin
+      fail($sformatf("model window limits %0d and %0d, expected %0d", limit, window_limit_at(longint'(time_bus.linear_ns), 6),
+                     1_200 - WINDOW_MARGIN_NS));
+    end
+
+    // Queue one byte over the limit ahead of a frame exactly at it, in both classes
+    $display("window_boundary: queueing frames with wire times of %0d and %0d ns", limit + 1, limit);
+    for (int tc = 7; tc >= 6; tc--) begin
+      over_limit.push_back(make_frame(tc, int'(limit) - 24 + 1, 1'b1, 0));
+      at_limit.push_back(make_frame(tc, int'(limit) - 24, 1'b1, 0));
+    end
+    drain();
+
+    foreach (over_limit[index]) begin
+      if (frames[over_limit[index]].sent) begin
+        fail($sformatf("frame %0d one byte over its window limit was sent", over_limit[index]));
+      end
+    end
+    foreach (at_limit[index]) begin
+      longint offset;
+      int id;
+      id = at_limit[index];
+      if (!frames[id].sent) begin
+        fail($sformatf("frame %0d at its window limit was not sent", id));
+        continue;
+      end
+      offset = (frames[id].offered_time - eras[0].start) % eras[0].cycle_time;
+      offset -= (frames[id].tc == 7) ? 0 : 1_200;
+      $display("window_boundary: class %0d frame offered %0d ns after its gate opened, %0d ns before it closed",
+               frames[id].tc, offset, 1_200 - offset - (limit));
+    end
+    final_checks();
+  endtask
+
   // A container waits for its container time even with its gate open
   task automatic test_container_time();
     longint due;
@@ -997,6 +1055,7 @@
       "long_list": test_long_list();
       "step_armed": test_step_armed();
       "window_oversize": test_window_oversize();
+      "window_boundary": test_window_boundary();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
