@@ -94,6 +94,7 @@ module kgw_unpacker_fanout
   logic copy_refused;
   logic freeing;
   logic [1:0] free_index;
+  logic free_written;
   logic [1:0] flit_part;
   logic reporting;
 
@@ -105,9 +106,14 @@ module kgw_unpacker_fanout
     end
   end
 
-  // Patch the destination into record byte 1
+  // Select the cell, then patch the destination into record byte 1
   always_comb begin
-    cell_data = work_cells[work_part*CELL_BITS+:CELL_BITS];
+    case (work_part)
+      2'd0: cell_data = work_cells[0+:CELL_BITS];
+      2'd1: cell_data = work_cells[CELL_BITS+:CELL_BITS];
+      2'd2: cell_data = work_cells[2*CELL_BITS+:CELL_BITS];
+      default: cell_data = '0;
+    endcase
     if (work_part == 2'd0) cell_data[15:13] = channel;
   end
 
@@ -245,7 +251,7 @@ module kgw_unpacker_fanout
 
       // Free the cells of a refused copy
       if (freeing) begin
-        if (!copy_written[free_index]) begin
+        if (!free_written) begin
           if (free_index == 2'd2) freeing <= 1'b0;
           free_index <= free_index + 2'd1;
         end else if (free_ready) begin
@@ -261,8 +267,10 @@ module kgw_unpacker_fanout
     end
   end
 
-  assign free_valid = freeing && copy_written[free_index];
-  assign free_handle = copy_handles[free_index];
+  // Read zero past the third cell, where the 2-bit indices can point
+  assign free_written = (free_index <= 2'd2) ? copy_written[free_index] : 1'b0;
+  assign free_valid = freeing && free_written;
+  assign free_handle = (free_index <= 2'd2) ? copy_handles[free_index] : '0;
   assign refused_valid = reporting && !freeing;
 
   // Copies ready for the fabric
@@ -286,7 +294,7 @@ module kgw_unpacker_fanout
   assign flit.endpoint = SINK_CAN_EGRESS;
   assign flit.head = flit_part == 2'd0;
   assign flit.tail = flit_part == send_head.last_part;
-  assign flit.handle = send_head.handles[flit_part];
+  assign flit.handle = (flit_part <= 2'd2) ? send_head.handles[flit_part] : '0;
   assign flit.desc = send_head.desc;
   assign send_pop = flit_valid && flit_ready && (flit_part == send_head.last_part);
 
