@@ -534,6 +534,7 @@ covers the step itself.
 
 The egress scheduler raises ``timestamp_valid`` only at a first-word
 handshake, so a tagged frame that it drops as oversize never reaches this
-unit. No unit test checks that such a frame gets no report, because this
-testbench has no scheduler and the egress scheduler's testbench does not
-watch ``timestamp_valid``. Only the top-level test ``host_bulk`` checks it.
+unit. This testbench has no scheduler. The egress scheduler's unit tests
+``oversize`` and ``window_oversize`` check that such a frame raises no
+``timestamp_valid``, and the top-level test ``host_bulk`` checks that it gets
+no report.
