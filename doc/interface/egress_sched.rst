@@ -421,15 +421,14 @@ to one time increment). For a run of eight entries it trails by a few clocks
 more, because the lookahead sees the end of such a run only once the run has
 begun. When the cycle time is a whole number of time increments (a cycle
 of 126 us at 3 ns per clock, for example), the phase is the same in every
-cycle. With a
-margin of 32 ns, a frame that misses by the phase would then wait at the head
-for good and block its class, which is what this rule is there to prevent.
-The unit keeps the fixed 64 ns, and a frame whose wire time lies within the
-last 64 ns of the window is dropped, even where a more favorable phase would
-have let it through.
+cycle. With a margin of 32 ns, a frame that fits only at a smaller phase
+would then wait at the head for good and block its class, which is what this
+rule is there to prevent. The unit keeps the fixed 64 ns, and a frame whose
+wire time lies within the last 64 ns of the window is dropped, even where a
+more favorable phase would have let it through.
 
-The ``window_boundary`` test queues frames exactly at the limit and 1 ns over
-it, at one byte per ns, for a class opened by one entry of 1,200 ns and a
+The ``window_boundary`` test of the unit testbench (``make test``) queues
+frames exactly at the limit and 1 ns over it, at one byte per ns, for a class opened by one entry of 1,200 ns and a
 class opened by eight entries of 150 ns. At the reset time increment of 3 ns
 per clock, the frame at the limit was offered 11 ns after its gate opened in
 the first case and 25 ns after it in the second, and it ended 53 ns and 39 ns
