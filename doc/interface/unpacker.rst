@@ -264,6 +264,13 @@ at 2\ :sup:`32`.
      - 0
      - Copies dropped for a refused allocation
 
+``STATUS`` bit 0 is 0 while the unpacker waits for a container and while it
+takes one in, and it rises in the clock after the container's tail flit is
+accepted. Bit 1 shows only copies of earlier containers in that time. A
+container whose last beat has just entered Ethernet ingress is therefore not
+yet seen in ``STATUS``, because it first passes Ethernet ingress, FRER
+recovery and the cell fabric.
+
 Time steps
 ----------
 
