@@ -108,6 +108,9 @@ package kgw_scoreboard_pkg;
     longint        late_from[$];
     longint        late_to[$];
 
+    // Firing times of slots that fired before a time step, moved into the current time line
+    longint        stepped_fire_ns[string];
+
     // Slots that the test expects the egress to drop as oversize
     int            oversize_expected[NUM_STREAMS];
     bit            listed[NUM_STREAMS];
@@ -152,6 +155,7 @@ package kgw_scoreboard_pkg;
       counters = new();
       late_from.delete();
       late_to.delete();
+      stepped_fire_ns.delete();
       foreach (calendars[p]) begin
         hole_from[p].delete();
         hole_to[p].delete();
@@ -237,8 +241,31 @@ package kgw_scoreboard_pkg;
       return 1'b0;
     endfunction
 
-    // Queued frames are moved into the stepped time line, so that their linear ages stay monotonic ones
-    function void time_step(longint offset);
+    // Firing time of a slot that has not been seen yet, in the time line of its firing
+    function longint fire_time(longint container_time);
+      longint fire_ns = container_time - lead_at(container_time);
+      foreach (late_from[i]) if (fire_ns >= late_from[i] && fire_ns < late_to[i]) fire_ns = late_to[i];
+      return fire_ns;
+    endfunction
+
+    // Queued frames are moved into the stepped time line, so that their linear ages stay monotonic ones. A slot
+    // that fired before the step but whose container is still to be seen took its snapshot in the old time
+    // line, so its firing time is moved with the frames.
+    function void time_step(longint old_ns, longint offset);
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        longint at = next_slot_ns[s];
+        for (int count = 0; listed[s] && at >= 0 && count < 8; count++) begin
+          string key = slot_key(s, at);
+          if (!stepped_fire_ns.exists(key)) begin
+            if (fire_time(at) > old_ns) break;
+            stepped_fire_ns[key] = fire_time(at);
+          end
+          stepped_fire_ns[key] += offset;
+          $display("scoreboard: stream %0d slot %0d ns fired before the step, its snapshot time moves to %0d ns", s,
+                   at, stepped_fire_ns[key]);
+          at = slot_after(s, at);
+        end
+      end
       foreach (packer.queue[q]) begin
         foreach (packer.queue[q][i]) begin
           packer.queue[q][i].handover_ns += offset;
@@ -436,6 +463,18 @@ package kgw_scoreboard_pkg;
       end
     endfunction
 
+    // Queued frames of a stream against a firing time, all in the current time line
+    function void show_queues(int stream, longint fire_ns);
+      $display("scoreboard: stream %0d queues at the firing time %0d ns, certain before %0d ns:", stream, fire_ns,
+               fire_ns - intake_max_ns);
+      for (int c = 0; c < NUM_CAN; c++) begin
+        foreach (packer.queue[stream * NUM_CAN + c][i]) begin
+          ref_frame frame = packer.queue[stream * NUM_CAN + c][i];
+          $display("  %s handed over at %0d ns", frame.describe(), frame.handover_ns);
+        end
+      end
+    endfunction
+
     // A container seen on a port's express interface
     function void express_frame(kgw_tx_frame frame);
       ref_container seen = new();
@@ -467,8 +506,12 @@ package kgw_scoreboard_pkg;
       int eligible[NUM_CAN];
       int uncertain;
       int s = seen.stream;
-      longint fire_ns = seen.container_time - lead_at(seen.container_time);
-      foreach (late_from[i]) if (fire_ns >= late_from[i] && fire_ns < late_to[i]) fire_ns = late_to[i];
+      longint fire_ns = fire_time(seen.container_time);
+      if (stepped_fire_ns.exists(key)) begin
+        fire_ns = stepped_fire_ns[key];
+        stepped_fire_ns.delete(key);
+        show_queues(s, fire_ns);
+      end
       if (!listed[s]) begin
         error($sformatf("container for stream %0d, which no calendar lists", s));
         return 1'b0;

@@ -247,7 +247,7 @@ task automatic step_time(longint target_ns, longint offset_ns, output longint ol
   step_clock = time_track.step_clock;
   new_ns = time_track.ring[step_clock % TIME_RING];
   old_ns = time_track.ring[(step_clock - 1) % TIME_RING];
-  sb.time_step(offset_ns);
+  sb.time_step(old_ns, offset_ns);
   $display("tb: time stepped from %0d ns to %0d ns in clock %0d", old_ns, new_ns, step_clock);
   if (time_track.step_offset != offset_ns) error($sformatf("time step of %0d ns, expected %0d ns",
                                                            time_track.step_offset, offset_ns));
