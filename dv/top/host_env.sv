@@ -445,17 +445,35 @@
     $display("tb: host drop counters of both ports compared");
   endtask
 
-  // Wait until host_out has been quiet for a while
+  // What still moves on the host port and the Ethernet ports; empty once all has been quiet for quiet_clocks
+  function automatic string host_busy(int quiet_clocks);
+    string busy = "";
+    if (time_track.clock - host_out_last_take <= quiet_clocks) busy = {busy, " host_out"};
+    if (time_track.clock - host_tx_last_take <= quiet_clocks) busy = {busy, " port transmit"};
+    if (time_track.clock - host_rx_last_take <= quiet_clocks) busy = {busy, " port receive"};
+    if (host.vif.in_queue.size() != 0) busy = {busy, $sformatf(" host_in (%0d beats queued)", host.vif.in_queue.size())};
+    for (int p = 0; p < PORTS; p++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_eth.vif[p].rx_queue[lane].size() != 0) begin
+          busy = {busy, $sformatf(" port %0d lane %0d receive queue (%0d beats)", p, lane,
+                                  u_eth.vif[p].rx_queue[lane].size())};
+        end
+        if (tx_open[p][lane] != null) busy = {busy, $sformatf(" port %0d lane %0d frame open", p, lane)};
+      end
+    end
+    return busy;
+  endfunction
+
+  // Wait until host_out and the ports have been quiet for a while; not being quiet by the limit is an error
   task automatic host_drain(int quiet_clocks = 3000, int limit_clocks = 400000);
     longint start = time_track.clock;
-    while (time_track.clock - start < limit_clocks) begin
+    string busy = host_busy(quiet_clocks);
+    while (busy != "" && time_track.clock - start < limit_clocks) begin
       @(posedge clk);
-      if (time_track.clock - host_out_last_take > quiet_clocks && time_track.clock - host_tx_last_take > quiet_clocks
-          && time_track.clock - host_rx_last_take > quiet_clocks && host.vif.in_queue.size() == 0
-          && u_eth.vif[0].rx_queue[0].size() == 0 && u_eth.vif[0].rx_queue[1].size() == 0
-          && u_eth.vif[1].rx_queue[0].size() == 0 && u_eth.vif[1].rx_queue[1].size() == 0
-          && tx_open[0][0] == null && tx_open[0][1] == null && tx_open[1][0] == null && tx_open[1][1] == null) break;
+      busy = host_busy(quiet_clocks);
     end
+    if (busy != "") error($sformatf("host port not drained after %0d clocks, still busy:%s", limit_clocks, busy));
+    else $display("tb: host port drained after %0d clocks", time_track.clock - start);
   endtask
 
   // Copies that the model expects and the ports have not yet sent
@@ -482,7 +500,9 @@
       repeat (100) @(posedge clk);
       left = host_copies_left();
     end
-    $display("tb: %0d host frame copies still expected on the ports", left);
+    if (left > 0) error($sformatf("%0d host frame copies still expected on the ports after %0d clocks", left,
+                                  limit_clocks));
+    else $display("tb: every host frame copy the model expects has left the ports");
   endtask
 
   // Bring-up with every host frame check in place and no container checking

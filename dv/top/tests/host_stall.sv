@@ -13,6 +13,12 @@ task automatic host_check_received_subset();
     wanted_count[p] = 0;
     for (int lane = 0; lane < 2; lane++) begin
       next_index[p][lane] = 0;
+
+      // Count a frame the receive interface never took as an error, because the ports are never back-pressured
+      if (host_rx_first_ns[p][lane].size() < host_rx_driven[p][lane].size()) begin
+        error($sformatf("port %0d context %0d: %0d frames driven, only %0d taken on the receive interface", p, lane,
+                        host_rx_driven[p][lane].size(), host_rx_first_ns[p][lane].size()));
+      end
       foreach (host_rx_driven[p][lane][i]) begin
         if (i >= host_rx_first_ns[p][lane].size() || host_rx_discarded[p][lane][i]) continue;
         host_latency_at(p, host_rx_first_clock[p][lane][i]);
