@@ -326,6 +326,14 @@ package kgw_rx_pkg;
     endfunction
   endclass
 
+  // How a copy came out of a step that met it on its way to CAN egress
+  typedef enum int {
+    STEP_NOT_MET = 0,
+    STEP_ADDED = 1,
+    STEP_NOT_ADDED = 2,
+    STEP_EITHER = 3
+  } step_taken_e;
+
   // One frame held by CAN egress
   class rx_tx_entry;
     int           channel;
@@ -347,6 +355,14 @@ package kgw_rx_pkg;
     int           serial;
     int           cell_kinds[$];
     int           offers;
+
+    // A step that met the copy before it surely reached CAN egress may have been added or not: launch then
+    // holds the stepped time and other_launch the unstepped one until the handover shows which was taken
+    bit           step_open;
+    bit [31:0]    other_launch;
+    bit           possible;
+    longint       possible_clock = -1;
+    step_taken_e  step_taken = STEP_NOT_MET;
 
     function string describe();
       return $sformatf("ch%0d #%0d id 0x%0h%s %s dlc %0d launch %0d", channel, serial, id, ide ? "x" : "",
@@ -428,6 +444,7 @@ package kgw_rx_pkg;
     bit [31:0]     time_previous;
     bit            time_started;
     bit            operational;
+    longint        now_previous;
 
     // Results and what the tests look at
     int            errors;
@@ -812,13 +829,52 @@ package kgw_rx_pkg;
       store[c].push_back(copy);
     endfunction
 
+    // A launch reached in the previous clock's time makes a copy eligible; for a copy with two launches, the
+    // first one makes it possible and the second one eligible
+    function void reach_launch(rx_tx_entry entry);
+      bit reached;
+      bit other;
+      if (entry.eligible) return;
+      reached = time_reached(time_now, entry.launch);
+      other = entry.step_open && time_reached(time_now, entry.other_launch);
+      if ((reached || other) && entry.step_open && !entry.possible) begin
+        entry.possible = 1'b1;
+        entry.possible_clock = clock;
+      end
+      if (reached && (!entry.step_open || other)) begin
+        entry.eligible = 1'b1;
+        entry.eligible_clock = clock;
+        if (entry.step_open) entry.possible = 1'b0;
+      end
+    endfunction
+
+    // The handover shows that a copy with two launches took the earlier one
+    function void take_earlier(rx_tx_entry entry);
+      bit stepped_first = $signed(entry.launch - entry.other_launch) < 0;
+      entry.step_taken = stepped_first ? STEP_ADDED : STEP_NOT_ADDED;
+      if (entry.step_taken == STEP_NOT_ADDED) entry.launch = entry.other_launch;
+      entry.step_open = 1'b0;
+      entry.possible = 1'b0;
+      entry.eligible = 1'b1;
+      entry.eligible_clock = entry.possible_clock;
+    endfunction
+
+    // The handover shows that a copy with two launches did not take the earlier one
+    function void take_later(rx_tx_entry entry);
+      bit stepped_first = $signed(entry.launch - entry.other_launch) < 0;
+      entry.step_taken = stepped_first ? STEP_NOT_ADDED : STEP_ADDED;
+      if (entry.step_taken == STEP_NOT_ADDED) entry.launch = entry.other_launch;
+      entry.step_open = 1'b0;
+      entry.possible = 1'b0;
+    endfunction
+
     // Lowest eligible entry in ID order and arrival order; certain_only skips entries that may not have
     // reached the block yet
     function rx_tx_entry first_eligible(int c, bit certain_only, longint now_ns, rx_tx_entry except = null);
       rx_tx_entry best;
       foreach (store[c][i]) begin
         rx_tx_entry entry = store[c][i];
-        if (entry == except || !entry.eligible) continue;
+        if (entry == except || !(entry.eligible || (!certain_only && entry.possible))) continue;
         if (certain_only && now_ns < entry.certain_ns) continue;
         if (best == null || entry.key < best.key) best = entry;
       end
@@ -832,20 +888,33 @@ package kgw_rx_pkg;
       // Eligibility from the previous clock's time, then a step moves the launch of frames not yet eligible
       if (time_started) begin
         bit [31:0] jump = time_sample - time_now;
-        foreach (store[c]) begin
-          foreach (store[c][i]) begin
-            if (!store[c][i].eligible && time_reached(time_now, store[c][i].launch)) begin
-              store[c][i].eligible = 1'b1;
-              store[c][i].eligible_clock = clock;
-            end
-          end
-        end
+        foreach (store[c]) foreach (store[c][i]) reach_launch(store[c][i]);
         if (jump != 32'(CLOCK_NS)) begin
           bit [31:0] offset = jump - 32'(CLOCK_NS);
+          int opened = 0;
           note($sformatf("time step of %0d ns seen", $signed(offset)));
-          foreach (store[c]) foreach (store[c][i]) if (!store[c][i].eligible) store[c][i].launch += offset;
+          foreach (store[c]) begin
+            foreach (store[c][i]) begin
+              rx_tx_entry entry = store[c][i];
+              if (entry.eligible) continue;
+
+              // A copy that may still be in the unpacker or the cell fabric takes the step or not
+              if (!entry.step_open && now_previous < entry.certain_ns) begin
+                entry.step_open = 1'b1;
+                entry.other_launch = entry.launch;
+                entry.step_taken = STEP_EITHER;
+                entry.certain_ns += $signed(offset);
+                opened++;
+              end else if (entry.step_open) begin
+                entry.other_launch += offset;
+              end
+              entry.launch += offset;
+            end
+          end
+          if (opened > 0) note($sformatf("%0d copies may or may not carry the step", opened));
         end
       end
+      now_previous = now_ns;
       time_previous = time_now;
       time_now = time_sample;
       time_started = 1'b1;
@@ -903,6 +972,17 @@ package kgw_rx_pkg;
       end
       abort_previous[c] = pin.abort_request;
 
+      // Copies only possible on a channel idle for 16 clocks since then did not take their earlier launch
+      if (state[c] == HANDOVER_IDLE && channel_enable[c] && !(pin.valid && pin.first)
+          && clock > idle_since[c] + 16 && clock > enabled_since[c] + 16) begin
+        foreach (store[c][i]) begin
+          rx_tx_entry entry = store[c][i];
+          if (entry.possible && !entry.eligible && clock > entry.possible_clock + 16 && now_ns > entry.certain_ns) begin
+            take_later(entry);
+          end
+        end
+      end
+
       // Header offered
       if (pin.valid && pin.first && state[c] == HANDOVER_IDLE && !channel_enable[c]) begin
         error($sformatf("channel %0d starts a handover while disabled", c));
@@ -912,8 +992,18 @@ package kgw_rx_pkg;
         rx_tx_entry got;
         foreach (store[c][i]) begin
           rx_tx_entry entry = store[c][i];
-          if (!entry.eligible || entry.id != pin.id || entry.ide != pin.ide) continue;
+          if (!(entry.eligible || entry.possible) || entry.id != pin.id || entry.ide != pin.ide) continue;
           if (got == null || entry.serial < got.serial) got = entry;
+        end
+
+        // Copies that were only possible and lie below the offered one in ID order did not take their earlier
+        // launch, because the block offers the lowest eligible ID
+        if (got != null) begin
+          foreach (store[c][i]) begin
+            rx_tx_entry entry = store[c][i];
+            if (entry != got && entry.possible && !entry.eligible && entry.key < got.key) take_later(entry);
+          end
+          if (got.possible && !got.eligible) take_earlier(got);
         end
         if (got == null) begin
           error($sformatf("channel %0d offers id 0x%0h%s, which no eligible frame has", c, pin.id, pin.ide ? "x" : ""));
