@@ -40,6 +40,7 @@ task automatic fanout_run(int port, ref_container container, fanout_placement_e 
                           longint step_after_tail_ns, output fanout_seen_t seen);
   longint passed = rx.containers_passed;
   longint tail_ns;
+  longint tail_clock;
   bit [31:0] status;
   bit [31:0] time_status;
   bit was_busy = 1'b0;
@@ -59,16 +60,18 @@ task automatic fanout_run(int port, ref_container container, fanout_placement_e 
     @(posedge clk);
   end
   tail_ns = rx_linear;
+  tail_clock = time_track.clock;
   if (placement == FANOUT_STEP_INSIDE) fanout_arm(tail_ns + step_after_tail_ns, step_ns);
 
   // Poll until the unpacker has been busy and is idle again
   for (int poll = 0; poll < 5000; poll++) begin
     reg_read(WINDOW_UNPACKER, UNPACKER_STATUS, status);
     busy = (status[1:0] != 2'b00);
-    if (busy && !was_busy) seen.busy_from_ns = rx_linear - tail_ns;
+    // Count clocks rather than time, which the step moves
+    if (busy && !was_busy) seen.busy_from_ns = (time_track.clock - tail_clock) * 3;
     if (busy && applied) seen.busy_after_step = 1'b1;
     if (!busy && was_busy) begin
-      seen.busy_to_ns = rx_linear - tail_ns;
+      seen.busy_to_ns = (time_track.clock - tail_clock) * 3;
       break;
     end
     was_busy = busy;
