@@ -160,16 +160,17 @@ task automatic test_time_step_fanout();
   int streams[$] = '{74};
   int copies = 19 * CHANNELS;
   int cells = (12 + 64 + 31) / 32;
-  // Step back by more than the 1.1 ms a channel takes to send its 19 copies, so that a copy which kept its
-  // launch time is still held when the others have gone and the handover shows which ones did
-  longint steps[3] = '{500_000, -1_500_000, 300_000};
+  // Keep forward steps below the 200 us to the launch, so that a copy which kept its launch time is not late.
+  // Step back by more than the 1.1 ms a channel takes to send its 19 copies, so that such a copy is still
+  // held when the others have gone and the handover shows which copies kept it.
+  longint steps[3] = '{100_000, -1_500_000, 120_000};
   fanout_placement_e placements[3] = '{FANOUT_STEP_INSIDE, FANOUT_STEP_INSIDE, FANOUT_STEP_AFTER};
   fanout_seen_t seen;
   fanout_seen_t measured;
   ref_container container;
   int first_copy;
-  $display("time_step_fanout: containers of 19 records for all six channels, time steps of +500 us and -1.5 ms");
-  $display("time_step_fanout: while the unpacker makes and sends their 114 copies, and of +300 us just after");
+  $display("time_step_fanout: containers of 19 records for all six channels, time steps of +100 us and -1.5 ms");
+  $display("time_step_fanout: while the unpacker makes and sends their 114 copies, and of +120 us just after");
   rx_bring_up(10.0e6, 10.0e6);
   rx_stream(stream, 6'b111111, 0);
   table_commit();
