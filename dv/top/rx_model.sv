@@ -10,6 +10,7 @@ package kgw_rx_pkg;
   localparam int NUM_CELLS = 2048;
   localparam int NUM_ACCOUNTS = 264;
   localparam int ACCOUNT_PORT_TO_HOST = 257;
+  localparam int ACCOUNT_LOCAL_FORWARD = 258;
   localparam int TICK_BITS = 22;
   localparam int CLOCK_NS = 3;
 
@@ -355,6 +356,9 @@ package kgw_rx_pkg;
     int           serial;
     int           cell_kinds[$];
     int           offers;
+    bit           local_forward;
+    longint       offer_ns = -1;
+    longint       idle_ns = -1;
 
     // A step that met the copy before it surely reached CAN egress may have been added or not: launch then
     // holds the stepped time and other_launch the unstepped one until the handover shows which was taken
@@ -437,6 +441,7 @@ package kgw_rx_pkg;
     int            word_index[NUM_CAN];
     bit [3:0]      next_tag[NUM_CAN];
     longint        idle_since[NUM_CAN];
+    longint        idle_since_ns[NUM_CAN];
     longint        lower_since[NUM_CAN];
     bit            abort_previous[NUM_CAN];
     longint        clock;
@@ -484,6 +489,7 @@ package kgw_rx_pkg;
         current[c] = null;
         next_tag[c] = '0;
         idle_since[c] = clock;
+        idle_since_ns[c] = 0;
         lower_since[c] = -1;
         abort_previous[c] = 1'b0;
       end
@@ -796,6 +802,28 @@ package kgw_rx_pkg;
       end
     endfunction
 
+    // A local forward from CAN ingress takes its launch time when it reaches CAN egress, at most window_ns
+    // after its handover, and is never late
+    function void forward_local(ref_frame frame, int c, longint window_ns);
+      rx_tx_entry copy = new();
+      copy.channel = c;
+      copy.stream = ACCOUNT_LOCAL_FORWARD + c;
+      copy.local_forward = 1'b1;
+      copy.id = frame.ide ? frame.id : {18'b0, frame.id[10:0]};
+      copy.ide = frame.ide;
+      copy.fdf = frame.fdf;
+      copy.brs = frame.brs;
+      copy.esi = frame.esi;
+      copy.dlc = frame.dlc;
+      copy.data = frame.data;
+      copy.own_launch = 32'(frame.handover_ns);
+      if (!buffer.allocate_frame(copy.stream, cells_of(frame.record_length()), copy.cell_kinds)) begin
+        unsure($sformatf("local forward %s for channel %0d meets a full account", frame.describe(), c));
+        return;
+      end
+      enqueue(copy, frame.handover_ns, window_ns);
+    endfunction
+
     // CAN egress intake of one copy
     function void enqueue(rx_tx_entry copy, longint arrival_ns, longint window_ns);
       int c = copy.channel;
@@ -810,7 +838,9 @@ package kgw_rx_pkg;
         note($sformatf("%s dropped, transmit queue full", copy.describe()));
         return;
       end
-      if (time_reached(arrival, copy.own_launch)) begin
+      if (copy.local_forward) begin
+        copy.late = 1'b0;
+      end else if (time_reached(arrival, copy.own_launch)) begin
         copy.late = 1'b1;
       end else if (time_reached(settled, copy.own_launch)) begin
         unsure($sformatf("launch time %0d of %s falls within the entry window", copy.own_launch, copy.describe()));
@@ -945,6 +975,7 @@ package kgw_rx_pkg;
           current[c] = null;
           state[c] = HANDOVER_IDLE;
           idle_since[c] = clock;
+          idle_since_ns[c] = now_ns;
           lower_since[c] = -1;
         end else begin
           counters.add(SET_CHANNEL, c, STAT_STALE_STATUS);
@@ -1018,6 +1049,10 @@ package kgw_rx_pkg;
                             pin.esi, pin.dlc));
           end
           check_offer_time(c, got, now_ns);
+          if (got.offers == 0) begin
+            got.offer_ns = now_ns;
+            got.idle_ns = idle_since_ns[c];
+          end
           got.offers++;
           current[c] = got;
           state[c] = HANDOVER_OFFERED;
@@ -1057,6 +1092,15 @@ package kgw_rx_pkg;
     function void check_offer_time(int c, rx_tx_entry entry, longint now_ns);
       longint ready_since = (idle_since[c] > enabled_since[c]) ? idle_since[c] : enabled_since[c];
       longint since = (entry.eligible_clock > ready_since) ? entry.eligible_clock : ready_since;
+
+      // A local forward launches when it reaches CAN egress, which is known only to within its window
+      if (entry.local_forward) begin
+        if (entry.offers == 0 && clock > since + 16 && now_ns > entry.certain_ns + 16 * CLOCK_NS) begin
+          error($sformatf("channel %0d offers local forward %s %0d ns after it reached CAN egress at the latest", c,
+                          entry.describe(), now_ns - entry.certain_ns));
+        end
+        return;
+      end
 
       // A late frame goes out at once: on an idle channel, by the end of its entry window
       if (entry.late) begin

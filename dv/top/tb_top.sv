@@ -947,6 +947,7 @@ module tb;
   `include "tests/frer_links.sv"
   `include "tests/frer_drop_order.sv"
   `include "tests/can_egress_order.sv"
+  `include "tests/can_due_first.sv"
   `include "tests/time_step.sv"
   `include "tests/rx_reset.sv"
   `include "tests/time_step_fanout.sv"
@@ -1020,6 +1021,7 @@ module tb;
   `KGW_TEST(frer_links)
   `KGW_TEST(frer_drop_order)
   `KGW_TEST(can_egress_order)
+  `KGW_TEST(can_due_first)
   `KGW_TEST(time_step)
   `KGW_TEST(time_step_fanout)
   `KGW_TEST(rx_reset)
