@@ -85,6 +85,7 @@ module kgw_egress_sched_queues
   logic [TC_W-1:0] pop_in_flight_tc;
   slot_t pop_slot;
   logic [NUM_TC-1:0] tc_busy;
+  logic [NUM_TC-1:0] queue_empty;
 
   frame_desc_t desc_write;
   frame_desc_t desc_read;
@@ -212,7 +213,7 @@ module kgw_egress_sched_queues
     .rd_en(pop_accept),
     .rd_addr(queue_head[pop_tc]),
     .rd_data(next_read),
-    .wr_en(enqueue && queue_count[enqueue_tc] != '0),
+    .wr_en(enqueue && !queue_empty[enqueue_tc]),
     .wr_addr(queue_tail[enqueue_tc]),
     .wr_data(enqueue_slot)
   );
@@ -281,6 +282,7 @@ module kgw_egress_sched_queues
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_count <= '0;
+      queue_empty <= '1;
       pop_in_flight <= 1'b0;
       pop_done <= 1'b0;
     end else begin
@@ -290,6 +292,13 @@ module kgw_egress_sched_queues
         queue_count[tc] <= queue_count[tc]
           + (SLOT_W+1)'(enqueue_hit[tc])
           - (SLOT_W+1)'(pop_in_flight && pop_in_flight_tc == TC_W'(tc));
+
+        // Keep an empty flag beside each count, so that the enqueue selects one bit and compares nothing
+        if (enqueue_hit[tc] && !(pop_in_flight && pop_in_flight_tc == TC_W'(tc))) begin
+          queue_empty[tc] <= 1'b0;
+        end else if (!enqueue_hit[tc] && pop_in_flight && pop_in_flight_tc == TC_W'(tc)) begin
+          queue_empty[tc] <= queue_count[tc] == (SLOT_W+1)'(1);
+        end
       end
     end
   end
@@ -306,7 +315,7 @@ module kgw_egress_sched_queues
     end
     if (enqueue) begin
       queue_tail[enqueue_tc] <= enqueue_slot;
-      if (queue_count[enqueue_tc] == '0) begin
+      if (queue_empty[enqueue_tc]) begin
         queue_head[enqueue_tc] <= enqueue_slot;
       end
     end
