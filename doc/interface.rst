@@ -468,8 +468,8 @@ Writes to lookup tables are staged, up to 16 at a time, and applied together
 by a commit. During a commit every lookup pipeline stops at a frame
 boundary, every staged write is applied in the order it was staged, and the
 pipelines resume, so a lookup sees either none or all of a commit. Frames
-that arrive during the pause wait in the intake buffers and are not
-dropped. Gate lists and calendars are written directly into their admin
+that arrive during the pause at no more than the line rate of their port
+wait in the intake buffers and are not dropped. Gate lists and calendars are written directly into their admin
 bank and take effect at a configuration change (egress scheduler chapter).
 
 .. list-table:: Tables
