@@ -51,7 +51,7 @@ that none does yet.
      - One pending list per virtual channel at each producer, scheduled
        first, and a full best-effort list drops with "congested".
      - ``cell_fabric/be_stall``, ``can_ingress/congested``, ``eth_ingress/host_stall`` and
-       ``host_port/out_stall``. The top-level test ``host_stall`` fails (known issue).
+       ``host_port/out_stall``, and top ``host_stall``.
    * - 6
      - The head flit carries too little for the sink to queue a frame, so
        each dequeue or insert needs a dependent cell read, and local
