@@ -162,7 +162,7 @@ that none does yet.
      - High
      - Frames not yet due wait outside the sorted queue. A due lower ID
        displaces the highest ID of a full queue.
-     - ``can_egress/case5``
+     - ``can_egress/case5``, top ``can_due_first``
    * - 22
      - A backward step of one second stops every gate and slot for a second.
      - High
