@@ -167,6 +167,7 @@
 #define KGW_DROP_OVERSIZE            19u
 #define KGW_DROP_NO_HOST             20u
 #define KGW_DROP_LATE                21u
+#define KGW_DROP_LAUNCH_RANGE        22u
 
 /* Event counters */
 #define KGW_STAT_FRAMES_IN           32u

@@ -250,7 +250,8 @@ package kgw_pkg;
     DROP_TRUNCATED      = 5'd18,
     DROP_OVERSIZE       = 5'd19,
     DROP_NO_HOST        = 5'd20,
-    DROP_LATE           = 5'd21
+    DROP_LATE           = 5'd21,
+    DROP_LAUNCH_RANGE   = 5'd22
   } drop_reason_e;
 
   // Statistics events
