@@ -275,7 +275,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    jobs = os.cpu_count() or 1
+    # Count only the cores this process may run on, so that a run held to some cores stays there
+    jobs = len(os.sched_getaffinity(0)) or 1
     print(f"building {len(tests)} testbench(es), {len(everything)} test(s), {jobs} jobs", flush=True)
     history = read_times()
     scheduler = Scheduler(jobs)
