@@ -37,7 +37,8 @@ Ports
      - Table access bus and commit pause, one port per table owner
    * - ``irq_sources[15:0]``
      - in
-     - Interrupt sources, one per bit, counted on a rising edge
+     - Interrupt events, one per bit, each clock with the bit high is one
+       event
    * - ``irq``
      - out
      - Interrupt, active high, level
@@ -140,8 +141,8 @@ ignored.
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - Bits 15:0 sources, bit 16 ``COMMIT_DONE``, bit 17 ``COMMIT_ERROR``,
-       bit 18 ``STAGE_OVERFLOW``; a 1 written clears the bit
+     - Bits 18:0, one per interrupt event (see Interrupts); a 1 written
+       clears the bit
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
@@ -193,33 +194,160 @@ ignored.
 Interrupts
 ----------
 
-A status bit is set by its event and stays set until you write a 1 to it.
-``irq`` is high in every clock in which ``IRQ_STATUS & IRQ_ENABLE`` is not zero
-and the block was operational in the previous clock.
+``IRQ_STATUS`` holds one bit for each interrupt event of the block. A bit is
+set by its event and stays set until you write a 1 to it. Writing a 0 leaves
+it alone, and a write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` takes effect in its
+``PREADY`` clock. ``IRQ_ENABLE`` has one enable for each status bit. ``irq``
+is high in every clock in which ``IRQ_STATUS & IRQ_ENABLE`` is not zero and
+the block was operational in the previous clock, so it rises in the clock in
+which an enabled bit is set, or in the ``PREADY`` clock of an ``IRQ_ENABLE``
+write that enables a bit that is already set. The bits count nothing. Read the
+statistics counters or the unit registers named below to learn how many
+events there were.
 
-.. list-table:: Status events
+Bits 0 to 15 are wired to unit events in the top (``irq_sources[b]`` of this
+unit is bit *b*). A source is high for one clock per event, and an event in
+clock *t* sets its bit in clock *t*\ +1 when the block is operational in
+clock *t*.
+
+Most unit events are taken where the unit hands its statistics event to the
+statistics unit. In the table, *S* is the clock in which that event is taken
+(``valid`` and ``ready`` high at the unit's reporter port). *S* is not seen at
+a port, but a counter read always follows it: a ``COUNTER_READ`` or
+``COUNTER_READ_CLEAR`` that returns a count including the event is accepted
+by the statistics unit in clock *S*\ +1 or later (statistics chapter, Order
+of operations). An ``IRQ_STATUS`` read that starts after such a counter read
+has ended therefore returns the bit set, unless you cleared it in between. A
+unit that reports one drop in two counter sets sets the bit with the first of
+the two events.
+
+.. list-table:: Interrupt status bits
    :header-rows: 1
 
    * - Bit
-     - Set by
-     - Set from
-   * - 15:0
-     - ``irq_sources[b]`` high in clock *t* and low in clock *t*-1, with the
-       block operational in clock *t*
-     - Clock *t*\ +1
-   * - 16 ``COMMIT_DONE``
+     - Name
+     - Unit
+     - Event
+     - Bit set in
+   * - 0
+     - ``TIME_STEP``
+     - Time base
+     - An armed step is applied, or a ``SET`` command loads the time
+       (``step_valid`` on the time bus)
+     - The clock after the first clock in which ``time_ns`` shows the stepped
+       or set time (clock *m*\ +2 of an armed step in the time base
+       chapter, clock *k*\ +35 of a ``SET`` accepted in clock *k*)
+   * - 1
+     - ``CAN_POLICED``
+     - CAN ingress
+     - A frame dropped by its rule's token bucket (``DROP_POLICED``)
+     - *S*\ +1
+   * - 2
+     - ``BUFFER_REFUSED``
+     - Buffer manager
+     - An allocation refused to any producer, because no cell is free, the
+       account is above 263, or the account has used its reservation and
+       its shared usage has reached the shared pool's threshold
+     - The clock in which the buffer manager's ``REFUSED`` register counts
+       the refusal
+   * - 3
+     - ``RECORD_EXPIRED``
+     - Packer
+     - A CAN record dropped for its age (``DROP_EXPIRED``)
+     - *S*\ +1
+   * - 4
+     - ``FRER_TIMEOUT``
+     - FRER
+     - A stream's recovery reset by the reset timeout, whether a frame, the
+       walker or a register or table read of the stream applies it. The
+       reset that a ``TABLE_FRER_STREAM`` write makes does not set the bit.
+     - No later than the clock *S* of the reset's ``STAT_FRER_RESETS`` event
+   * - 5
+     - ``FRER_ROGUE``
+     - FRER
+     - A frame with a rogue verdict (``STAT_FRER_ROGUE``)
+     - *S*\ +1
+   * - 6
+     - ``METER_RED``
+     - Ethernet ingress, port A or B
+     - A frame dropped by its stream's flow meter (``DROP_METER_RED``)
+     - *S*\ +1
+   * - 7
+     - ``HOST_FRAME_DROP``
+     - Ethernet ingress, port A or B
+     - A frame for the host dropped because the port's best-effort pending
+       list is full (``DROP_CONGESTED``). A frame for the host that is
+       refused a cell sets ``BUFFER_REFUSED`` instead.
+     - *S*\ +1
+   * - 8
+     - ``OVERSIZE``
+     - Egress scheduler, port A or B
+     - A container or host frame dropped as longer than its class allows
+       (``DROP_OVERSIZE``)
+     - *S*\ +1
+   * - 9
+     - ``CONTAINER_DISCARD``
+     - Unpacker
+     - A received container discarded whole (``DROP_BAD_VERSION`` to
+       ``DROP_TRUNCATED``, or ``DROP_LAUNCH_RANGE``)
+     - *S*\ +1
+   * - 10
+     - ``CAN_LATE``
+     - CAN egress
+     - A frame queued after its launch time (``STAT_LATE``)
+     - *S*\ +1
+   * - 11
+     - ``CAN_STALE_STATUS``
+     - CAN egress
+     - A controller status that matches no frame, ignored
+       (``STAT_STALE_STATUS``)
+     - *S*\ +1
+   * - 12
+     - ``CAN_QUEUE_FULL``
+     - CAN egress
+     - A frame dropped over its channel's backlog cap
+       (``DROP_TX_QUEUE_FULL``)
+     - *S*\ +1
+   * - 13
+     - ``TIMESTAMP_REPORT``
+     - Host port
+     - A type 3 message (egress timestamp or drop report) starts on
+       ``host_out``
+     - The clock after its header beat is taken (``host_out_tvalid`` and
+       ``host_out_tready`` high)
+   * - 14
+     - ``TIMESTAMP_LOST``
+     - Host port
+     - A timestamp or drop report lost because the report queue is full
+     - The clock in which the host port's ``TIMESTAMP_LOST`` register counts
+       the loss
+   * - 15
+     - ``HOST_IN_DROP``
+     - Host port
+     - A frame from the host dropped (malformed, MAC error, length or no
+       buffer)
+     - *S*\ +1
+   * - 16
+     - ``COMMIT_DONE``
+     - Registers
      - The end of every commit
      - The first clock in which ``pause_request`` is low again
-   * - 17 ``COMMIT_ERROR``
+   * - 17
+     - ``COMMIT_ERROR``
+     - Registers
      - The end of a commit with refused writes
      - As bit 16
-   * - 18 ``STAGE_OVERFLOW``
+   * - 18
+     - ``STAGE_OVERFLOW``
+     - Registers
      - A staged write refused because 16 are staged
      - The ``PREADY`` clock of that ``TABLE_COMMAND`` write
 
-A write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` takes effect in its ``PREADY``
-clock. When a bit is set and cleared in the same clock, it stays set. A source
-that rises while the block is not operational does not set its bit.
+An event whose bit is set in the ``PREADY`` clock of a write that clears the
+bit keeps the bit set. Events in clocks in which the block is not operational
+set nothing, so ``IRQ_STATUS`` reads 0 at the end of the init sweep. A reset
+clears ``IRQ_STATUS`` and ``IRQ_ENABLE``, and ``irq`` is low in reset and
+during the sweep.
 
 Tables
 ------
