@@ -514,3 +514,34 @@ forwarding with slow units, table reads and direct writes, commits of 0 to 16
 writes, a 17th staged write, commands during a commit, the pause length
 formula (``commit_timing``), interrupts, random sequences and a reset in the
 middle of a commit and of a forwarded access.
+
+The interrupt tests drive ``irq_sources`` directly, so they check this unit's
+status, enable and ``irq`` rules and not the unit events of the top.
+
+.. list-table:: Interrupt tests
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``irq``
+     - Random events, enables and clears, the three commit bits, and clears
+       with events a few clocks around them
+   * - ``irq_w1c``
+     - Each source sets only its own bit, a written 0 clears nothing, random
+       clear masks, a bit that stays set for 500 clocks, writes to bits 31:19
+   * - ``irq_enable``
+     - Each enable alone against events on every other bit, ``COMMIT_DONE``
+       enabled alone, ``irq`` in the ``PREADY`` clock of an enable and a
+       disable of a bit that is already set
+   * - ``irq_clear_event``
+     - Events in the clock before, the clock of and the clock after the
+       access phase of a clear on every bit, events lasting two clocks
+       across a clear, and a clear of other bits in the clock of an event
+   * - ``irq_not_operational``
+     - 100 clocks of random events with ``operational`` low, ``irq`` falling
+       and rising with ``operational`` while the status is kept, and events
+       in the clock before and the first clock of ``operational``
+   * - ``irq_reset``
+     - A reset with every bit set and enabled, events during reset and the
+       sweep, ``IRQ_STATUS`` read in the first clock after the sweep, and
+       events after the reset

@@ -91,7 +91,6 @@ module kgw_regs
   logic [31:0] scratch_q;
   logic [IRQ_W-1:0] irq_status_q;
   logic [IRQ_W-1:0] irq_enable_q;
-  logic [NUM_IRQ-1:0] irq_sources_q;
   logic [TABLE_ID_W-1:0] table_select_q;
   logic [TABLE_INDEX_W-1:0] table_index_q;
   logic [TABLE_DATA_W-1:0] table_data_q;
@@ -337,16 +336,19 @@ module kgw_regs
       .table_units(table_units)
   );
 
-  // Interrupt sources set on a rising edge, write one to clear
+  // Interrupt status, set in every clock of an event, write one to clear
   assign irq_clear_write  = local_write && offset == REG_IRQ_STATUS;
   assign irq_enable_write = local_write && offset == REG_IRQ_ENABLE;
 
   always_comb begin
     irq_set = '0;
-    irq_set[NUM_IRQ-1:0] = operational ? (irq_sources & ~irq_sources_q) : '0;
+    irq_set[NUM_IRQ-1:0] = irq_sources;
     irq_set[IRQ_COMMIT_DONE] = event_commit_done;
     irq_set[IRQ_COMMIT_ERROR] = event_commit_error;
     irq_set[IRQ_STAGE_OVERFLOW] = event_stage_overflow;
+    if (!operational) begin
+      irq_set = '0;
+    end
     irq_status_next = irq_status_q;
     if (irq_clear_write) begin
       irq_status_next = irq_status_q & ~apb_pwdata[IRQ_W-1:0];
@@ -357,12 +359,10 @@ module kgw_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_sources_q <= '0;
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq <= 1'b0;
     end else begin
-      irq_sources_q <= irq_sources;
       irq_status_q <= irq_status_next;
       irq_enable_q <= irq_enable_next;
       irq <= operational && (irq_status_next & irq_enable_next) != '0;

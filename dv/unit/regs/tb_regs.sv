@@ -347,7 +347,6 @@ module tb;
   logic [18:0] m_irq_status;
   logic [18:0] m_irq_enable;
   logic [NUM_IRQ-1:0] m_sources_previous;
-  logic [NUM_IRQ-1:0] m_sources_previous_edge;
   logic [5:0] m_table_select;
   logic [11:0] m_table_index;
   logic [127:0] m_table_data;
@@ -615,9 +614,11 @@ module tb;
       end
       if (m_commit_phase == 0 && pause_requested()) fail("pause_request outside a commit");
 
-      // Interrupt status and line
+      // Interrupt status and line, set by every clock of an event while operational
       if (operational_previous) begin
-        irq_set[NUM_IRQ-1:0] |= m_sources_previous_edge;
+        irq_set[NUM_IRQ-1:0] |= m_sources_previous;
+      end else begin
+        irq_set = '0;
       end
       m_irq_status = (m_irq_status & ~irq_clear) | irq_set;
       expected_irq = operational_previous && (m_irq_status & m_irq_enable) != '0;
@@ -626,7 +627,6 @@ module tb;
                        m_irq_enable));
       end
     end
-    m_sources_previous_edge = rst_n ? (irq_sources & ~m_sources_previous) : '0;
     m_sources_previous = rst_n ? irq_sources : '0;
     operational_previous = operational;
     paused_previous = paused_vector();
@@ -1032,7 +1032,7 @@ module tb;
 
   task automatic test_irq();
     logic [31:0] data;
-    $display("irq: source edges with enables and clears");
+    $display("irq: source events with enables and clears");
     for (int round = 0; round < 300; round++) begin
       int choice;
       choice = rand_range(0, 5);
@@ -1081,6 +1081,269 @@ module tb;
         end
       join
     end
+  endtask
+
+  // Interrupt helpers
+  task automatic pulse_sources(input logic [NUM_IRQ-1:0] bits, input int clocks);
+    @(posedge clk);
+    #0.2;
+    irq_sources = bits;
+    repeat (clocks) @(posedge clk);
+    #0.2;
+    irq_sources = '0;
+  endtask
+
+  task automatic expect_status(input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    apb_read(ADDR_IRQ_STATUS, data);
+    if (data !== expected) fail($sformatf("%s: IRQ_STATUS %08h, expected %08h", what, data, expected));
+  endtask
+
+  task automatic expect_irq(input bit expected, input string what);
+    @(posedge clk);
+    #0.2;
+    if (irq !== expected) fail($sformatf("%s: irq %0b, expected %0b", what, irq, expected));
+  endtask
+
+  task automatic test_irq_w1c();
+    logic [31:0] expected;
+    $display("irq_w1c: every source sets its own bit and only its own");
+    apb_write(ADDR_IRQ_ENABLE, 0);
+    expected = '0;
+    for (int bit_index = 0; bit_index < NUM_IRQ; bit_index++) begin
+      pulse_sources(NUM_IRQ'(1) << bit_index, 1);
+      expected[bit_index] = 1'b1;
+      expect_status(expected, $sformatf("after an event on source %0d", bit_index));
+    end
+    if (irq !== 1'b0) fail("irq high with every enable clear");
+    $display("irq_w1c: writing 0 clears nothing, writing 1 clears only that bit");
+    apb_write(ADDR_IRQ_STATUS, 0);
+    expect_status(32'hFFFF, "after writing 0");
+    for (int round = 0; round < 40; round++) begin
+      logic [31:0] mask;
+      mask = rand32();
+      apb_write(ADDR_IRQ_STATUS, mask);
+      expected &= ~mask;
+      expect_status(expected, $sformatf("after clearing %08h", mask));
+      if (rand_range(0, 1) == 1) begin
+        logic [NUM_IRQ-1:0] bits;
+        bits = NUM_IRQ'(rand32());
+        pulse_sources(bits, rand_range(1, 3));
+        expected[NUM_IRQ-1:0] |= bits;
+        expect_status(expected, "after random events");
+      end
+    end
+    $display("irq_w1c: a bit stays set until cleared");
+    apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+    pulse_sources(16'h8001, 1);
+    wait_cycles(500);
+    expect_status(32'h8001, "500 clocks after the events");
+    apb_write(ADDR_IRQ_STATUS, 32'hFFF8_0000);
+    expect_status(32'h8001, "after writing only bits that do not exist");
+    apb_write(ADDR_IRQ_STATUS, 32'h8001);
+    expect_status(32'h0, "after clearing both");
+  endtask
+
+  task automatic test_irq_enable();
+    logic [31:0] data;
+    $display("irq_enable: each enable alone, against events on every other bit");
+    apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+    apb_write(ADDR_IRQ_ENABLE, 32'hFFFF_FFFF);
+    apb_read(ADDR_IRQ_ENABLE, data);
+    if (data != 32'h7_FFFF) fail($sformatf("IRQ_ENABLE reads %08h after writing all ones", data));
+    for (int bit_index = 0; bit_index < NUM_IRQ; bit_index++) begin
+      apb_write(ADDR_IRQ_ENABLE, 32'(1) << bit_index);
+      pulse_sources(~(NUM_IRQ'(1) << bit_index), 1);
+      expect_irq(1'b0, $sformatf("events on every bit but enabled bit %0d", bit_index));
+      pulse_sources(NUM_IRQ'(1) << bit_index, 1);
+      expect_irq(1'b1, $sformatf("event on enabled bit %0d", bit_index));
+      apb_write(ADDR_IRQ_ENABLE, ~(32'(1) << bit_index));
+      expect_irq(1'b1, $sformatf("every other bit enabled and set, bit %0d", bit_index));
+      apb_write(ADDR_IRQ_STATUS, ~(32'(1) << bit_index));
+      expect_irq(1'b0, $sformatf("only bit %0d set and it is disabled", bit_index));
+      apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+    end
+    $display("irq_enable: commit done enabled alone");
+    apb_write(ADDR_IRQ_ENABLE, 32'h1_0000);
+    run_commit(1, 1'b0);
+    expect_irq(1'b1, "after a commit with COMMIT_DONE enabled");
+    apb_write(ADDR_IRQ_STATUS, 32'h1_0000);
+    expect_irq(1'b0, "after clearing COMMIT_DONE");
+    $display("irq_enable: enabling a bit that is already set raises irq");
+    apb_write(ADDR_IRQ_ENABLE, 0);
+    pulse_sources(16'h0400, 1);
+    expect_irq(1'b0, "bit set while disabled");
+    apb_write(ADDR_IRQ_ENABLE, 32'h0400);
+    if (irq !== 1'b1) fail("irq low in the PREADY clock of the enable write");
+    apb_write(ADDR_IRQ_ENABLE, 0);
+    if (irq !== 1'b0) fail("irq high in the PREADY clock of the disable write");
+    expect_status(32'h0400, "disabling leaves the status alone");
+    apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // Clear bit_mask with an access phase starting in clock a and events in clock a + offset
+  task automatic clear_with_event(input logic [NUM_IRQ-1:0] bit_mask, input int offset, input int clocks);
+    @(posedge clk);
+    #0.2;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b1;
+    apb_paddr = ADDR_IRQ_STATUS;
+    apb_pwdata = 32'(bit_mask);
+    apb_pstrb = 4'hF;
+    apb_pprot = '0;
+    irq_sources = offset == -1 ? bit_mask : '0;
+    @(posedge clk);
+    #0.2;
+    apb_penable = 1'b1;
+    irq_sources = (offset == 0 || (offset == -1 && clocks > 1)) ? bit_mask : '0;
+    @(posedge clk);
+    #0.2;
+    if (!apb_pready) fail("IRQ_STATUS write took longer than two clocks");
+    irq_sources = (offset == 1 || (offset == 0 && clocks > 1)) ? bit_mask : '0;
+    @(posedge clk);
+    #0.2;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    irq_sources = '0;
+  endtask
+
+  task automatic test_irq_clear_event();
+    logic [NUM_IRQ-1:0] bit_mask;
+    $display("irq_clear_event: an event in the clock of a clear keeps its bit");
+    apb_write(ADDR_IRQ_ENABLE, 32'hFFFF);
+    for (int round = 0; round < 48; round++) begin
+      int offset;
+      bit_mask = NUM_IRQ'(1) << (round % NUM_IRQ);
+      offset = (round / NUM_IRQ) - 1;
+      pulse_sources(bit_mask, 1);
+      clear_with_event(bit_mask, offset, 1);
+      if (offset >= 0) begin
+        if (irq !== 1'b1) fail($sformatf("irq low after a clear with an event at offset %0d", offset));
+        expect_status(32'(bit_mask), $sformatf("event at offset %0d of the clear", offset));
+        apb_write(ADDR_IRQ_STATUS, 32'(bit_mask));
+      end else begin
+        expect_status(0, "event in the clock before the clear");
+      end
+    end
+    $display("irq_clear_event: events in two clocks around the clear");
+    for (int offset = -1; offset <= 0; offset++) begin
+      bit_mask = 16'hA5C3;
+      clear_with_event(bit_mask, offset, 2);
+      expect_status(32'(bit_mask), $sformatf("two-clock event from offset %0d", offset));
+      apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+    end
+    $display("irq_clear_event: a clear of other bits in the clock of an event");
+    pulse_sources(16'h00F0, 1);
+    clear_with_event(16'h000F, 0, 1);
+    expect_status(32'h00FF, "clear of bits 3:0 with events on them");
+    apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+    expect_status(0, "after clearing everything");
+  endtask
+
+  task automatic test_irq_not_operational();
+    $display("irq_not_operational: events while not operational set nothing");
+    apb_write(ADDR_IRQ_ENABLE, 32'h7_FFFF);
+    apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+    @(posedge clk);
+    #0.2;
+    operational = 1'b0;
+    for (int clock = 0; clock < 100; clock++) begin
+      irq_sources = NUM_IRQ'(rand32());
+      @(posedge clk);
+      #0.2;
+      if (irq !== 1'b0) fail("irq high while not operational");
+    end
+    irq_sources = '0;
+    @(posedge clk);
+    #0.2;
+    operational = 1'b1;
+    expect_status(0, "events while not operational");
+    $display("irq_not_operational: irq falls with operational and the status is kept");
+    pulse_sources(16'h0101, 1);
+    expect_irq(1'b1, "enabled events while operational");
+    #0.2;
+    operational = 1'b0;
+    expect_irq(1'b0, "clock after operational fell");
+    wait_cycles(10);
+    #0.2;
+    operational = 1'b1;
+    if (irq !== 1'b0) fail("irq high in the first clock of operational");
+    expect_irq(1'b1, "clock after operational rose");
+    expect_status(32'h0101, "status kept across the low operational");
+    apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+    $display("irq_not_operational: an event in the first operational clock counts, one before does not");
+    @(posedge clk);
+    #0.2;
+    operational = 1'b0;
+    wait_cycles(5);
+    #0.2;
+    irq_sources = 16'h0002;
+    @(posedge clk);
+    #0.2;
+    irq_sources = 16'h0004;
+    operational = 1'b1;
+    @(posedge clk);
+    #0.2;
+    irq_sources = '0;
+    expect_status(32'h0004, "events around the rise of operational");
+    apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic test_irq_reset();
+    int waited;
+    $display("irq_reset: reset with status bits set and enabled");
+    apb_write(ADDR_IRQ_ENABLE, 32'h7_FFFF);
+    pulse_sources(16'hFFFF, 2);
+    run_commit(1, 1'b0);
+    expect_irq(1'b1, "before the reset");
+    @(posedge clk);
+    #0.2;
+    rst_n = 1'b0;
+    irq_sources = 16'hFFFF;
+    @(posedge clk);
+    #0.2;
+    operational = 1'b0;
+    for (int clock = 0; clock < 10; clock++) begin
+      if (irq !== 1'b0) fail("irq high in reset");
+      @(posedge clk);
+      #0.2;
+    end
+    rst_n = 1'b1;
+    $display("irq_reset: events during the sweep set nothing");
+    for (int clock = 0; clock < 40; clock++) begin
+      irq_sources = NUM_IRQ'(rand32());
+      @(posedge clk);
+      #0.2;
+      if (irq !== 1'b0) fail("irq high during the sweep");
+    end
+    irq_sources = '0;
+    $display("irq_reset: status and enable read 0 in the first clock after the sweep");
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = ADDR_IRQ_STATUS;
+    @(posedge clk);
+    #0.2;
+    apb_penable = 1'b1;
+    operational = 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!apb_pready);
+    if (apb_prdata !== 32'h0) fail($sformatf("IRQ_STATUS %08h after reset", apb_prdata));
+    #0.2;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_read(ADDR_IRQ_ENABLE, last_rdata);
+    if (last_rdata !== 32'h0) fail($sformatf("IRQ_ENABLE %08h after reset", last_rdata));
+    $display("irq_reset: events after the reset");
+    pulse_sources(16'h2000, 1);
+    expect_irq(1'b0, "event after reset with enables cleared");
+    apb_write(ADDR_IRQ_ENABLE, 32'h2000);
+    expect_irq(1'b1, "enable after reset");
+    expect_status(32'h2000, "event after reset");
   endtask
 
   task automatic random_operation();
@@ -1235,6 +1498,11 @@ module tb;
       "commit_collide": test_commit_collide();
       "commit_timing": test_commit_timing();
       "irq": test_irq();
+      "irq_w1c": test_irq_w1c();
+      "irq_enable": test_irq_enable();
+      "irq_clear_event": test_irq_clear_event();
+      "irq_not_operational": test_irq_not_operational();
+      "irq_reset": test_irq_reset();
       "random": test_random();
       "reset_mid": test_reset_mid();
       default: $fatal(1, "ERROR unknown test %s", test_name);
