@@ -46,6 +46,11 @@ Ports
    * - ``contexts[4]``
      - ``kgw_frer_rec_if.recovery``
      - Recovery requests and verdicts
+   * - ``timeout_reset``
+     - out
+     - High in the compute clock of every request that finds its stream
+       expired and resets it, table writes excepted. It sets the
+       ``FRER_TIMEOUT`` interrupt bit.
 
 Recovery
 --------
@@ -265,7 +270,9 @@ state read is compared with the model, and at the end of each test every
 counter of every stream is compared. The statistics port is back-pressured
 at random in every test. A background walker visit may count a reset that
 the model has not yet applied, and the counter check allows exactly that one
-extra reset on a stream that has expired.
+extra reset on a stream that has expired. The number of clocks with
+``timeout_reset`` high must equal the model's resets by timeout plus those
+allowed walker resets.
 
 .. list-table:: Tests
    :header-rows: 1

@@ -13,7 +13,8 @@ module kgw_frer
   kgw_stat_if.reporter stat,
   kgw_time_if.sink time_bus,
   kgw_frer_gen_if.generator generate_port,
-  kgw_frer_rec_if.recovery contexts[NUM_RX_CONTEXTS]
+  kgw_frer_rec_if.recovery contexts[NUM_RX_CONTEXTS],
+  output logic timeout_reset
 );
 
   localparam int unsigned TALLY_DEPTH = 8;
@@ -265,6 +266,9 @@ module kgw_frer
 
   assign tally_push = compute_valid && (computed_tally.reset || computed_tally.passed || computed_tally.discarded
       || computed_tally.out_of_order || computed_tally.rogue || computed_tally.tagless || computed_tally.lost != '0);
+
+  // Flag a reset by the timeout, not by a table write
+  assign timeout_reset = compute_valid && computed_tally.reset && compute_request.op != OP_TABLE_WRITE;
 
   kgw_frer_events #(
     .DEPTH(TALLY_DEPTH)

@@ -52,6 +52,9 @@ module tb;
   int model_stamp[NUM_STREAMS];
   int model_count[NUM_STREAMS][64];
   int design_count[NUM_STREAMS][64];
+  int model_timeouts;
+  int design_timeouts;
+  logic timeout_reset;
   int pass_count[NUM_STREAMS][65536];
 
   op_t pending[$];
@@ -81,7 +84,8 @@ module tb;
     .stat(stat),
     .time_bus(time_bus),
     .generate_port(generate_port),
-    .contexts(contexts)
+    .contexts(contexts),
+    .timeout_reset(timeout_reset)
   );
 
   initial clk = 1'b0;
@@ -138,6 +142,9 @@ module tb;
       end
       design_count[stat.event_data.index][stat.event_data.counter]++;
     end
+    if (rst_n && timeout_reset) begin
+      design_timeouts++;
+    end
     stat.ready <= ($urandom_range(0, 99) < stat_ready_percent);
   end
 
@@ -159,6 +166,7 @@ module tb;
     if (model_expired(stream, tick)) begin
       model_reset_recovery(stream);
       model_count[stream][STAT_FRER_RESETS]++;
+      model_timeouts++;
     end
   endfunction
 
@@ -216,6 +224,8 @@ module tb;
   endfunction
 
   function automatic void model_init();
+    model_timeouts = 0;
+    design_timeouts = 0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       model_enable[s] = 1'b0;
       model_length[s] = 2;
@@ -465,20 +475,27 @@ module tb;
   // Compare counters. A background walker visit may have reset an expired stream the model has not touched.
   task automatic check_counters();
     int tick;
+    int walker_resets;
     tick = int'(monotonic >> TICK_SHIFT);
+    walker_resets = 0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int k = 32; k < 48; k++) begin
         int expected;
         expected = model_count[s][k];
         if (k == STAT_FRER_RESETS && design_count[s][k] == expected + 1 && model_expired(s, tick)) begin
           expected++;
+          walker_resets++;
         end
         if (design_count[s][k] != expected) begin
           fail($sformatf("stream %0d counter %0d: design %0d, model %0d", s, k, design_count[s][k], model_count[s][k]));
         end
       end
     end
-    $display("counters checked on %0d streams", NUM_STREAMS);
+    if (design_timeouts != model_timeouts + walker_resets) begin
+      fail($sformatf("timeout_reset pulsed %0d times, model %0d resets by timeout", design_timeouts,
+                     model_timeouts + walker_resets));
+    end
+    $display("counters checked on %0d streams, %0d resets by timeout", NUM_STREAMS, design_timeouts);
   endtask
 
   task automatic apply_reset();
