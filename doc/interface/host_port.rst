@@ -49,6 +49,10 @@ owns no table.
      - in
      - First-word handshake of a tagged frame, indexed by port and by
        interface (0 express, 1 preemptable), from the egress schedulers
+   * - ``report_lost``
+     - out
+     - High in each clock before one in which ``TIMESTAMP_LOST`` increases,
+       for the ``TIMESTAMP_LOST`` interrupt bit
    * - ``host_in_t*``
      - in (``tready`` out)
      - Messages from the host
@@ -458,7 +462,9 @@ of frames for the host, the egress schedulers' timestamp handshakes, the
 statistics port and a PTP view that starts 6 us before a second boundary. A
 model written from this chapter predicts every frame at each port with its
 class and tag, every message to the host with its header and corrected
-timestamp, every report, every drop count and ``TIMESTAMP_LOST``. At the end
+timestamp, every report, every drop count and ``TIMESTAMP_LOST``.
+``report_lost`` must be high in some clock if and only if reports were lost,
+and in no more clocks than there were lost reports. At the end
 of each test every cell must be back in the buffer model. The bound checker
 ``kgw_host_port_chk`` asserts handshake stability on every port, idle ports
 before ``operational``, best-effort lanes only, no overflow of the answer and

@@ -17,6 +17,7 @@ module kgw_host_port
   kgw_buf_if.client                         egress_buffer,
   input  logic [NUM_PORTS-1:0][1:0]         timestamp_valid,
   input  logic [NUM_PORTS-1:0][1:0][7:0]    timestamp_tag,
+  output logic                              report_lost,
   input  logic [31:0]                       host_in_tdata,
   input  logic [3:0]                        host_in_tkeep,
   input  logic                              host_in_tlast,
@@ -134,7 +135,8 @@ module kgw_host_port
     .report_ready(report_ready),
     .report(report),
     .report_count(report_count),
-    .lost(timestamp_lost)
+    .lost(timestamp_lost),
+    .lost_now(report_lost)
   );
 
   kgw_host_port_egress u_egress (

@@ -23,7 +23,8 @@ module kgw_host_port_reports
   input  logic                                    report_ready,
   output report_t                                 report,
   output logic [$clog2(REPORT_DEPTH+1)-1:0]       report_count,
-  output logic [31:0]                             lost
+  output logic [31:0]                             lost,
+  output logic                                    lost_now
 );
 
   localparam int unsigned POINTER_W = $clog2(REPORT_DEPTH);
@@ -140,6 +141,9 @@ module kgw_host_port_reports
       end
     end
   end
+
+  // Losses counted in the next clock
+  assign lost_now = lost_pending != '0;
 
   assign report_valid = report_count != '0;
   assign report = storage[read_pointer];

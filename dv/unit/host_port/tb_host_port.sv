@@ -59,6 +59,7 @@ module tb;
   kgw_buf_if egress_buffer ();
   logic [1:0][1:0] timestamp_valid;
   logic [1:0][1:0][7:0] timestamp_tag;
+  logic report_lost;
   logic [31:0] host_in_tdata;
   logic [3:0] host_in_tkeep;
   logic host_in_tlast;
@@ -84,6 +85,7 @@ module tb;
     .egress_buffer(egress_buffer),
     .timestamp_valid(timestamp_valid),
     .timestamp_tag(timestamp_tag),
+    .report_lost(report_lost),
     .host_in_tdata(host_in_tdata),
     .host_in_tkeep(host_in_tkeep),
     .host_in_tlast(host_in_tlast),
@@ -114,6 +116,17 @@ module tb;
   end
 
   assign operational = init_done && sweep_done && rst_n;
+
+  // Clocks with a lost report since reset
+  int lost_clocks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_clocks <= 0;
+    end else if (report_lost) begin
+      lost_clocks <= lost_clocks + 1;
+    end
+  end
 
   // Handshakes seen at the rising edge, read by the drivers at the falling edge
   bit in_taken;

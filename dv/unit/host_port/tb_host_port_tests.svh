@@ -343,6 +343,9 @@
                      expected_timestamps.size() + expected_drop_reports.size() - seen_timestamps.size() - seen_drops.size()));
     end
     lost_model = int'(lost_value);
+    if ((lost_clocks == 0) != (lost_value == 0) || lost_clocks > int'(lost_value)) begin
+      fail($sformatf("report_lost high in %0d clocks for %0d lost reports", lost_clocks, lost_value));
+    end
 
     // Counters
     foreach (expected_counts[key]) begin
