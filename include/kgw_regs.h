@@ -45,11 +45,27 @@
 
 #define KGW_CONTROL_STAGE_CLEAR      (1u << 0)
 
-/* Interrupt status and enable bits; bits 15:0 follow irq_sources */
-#define KGW_IRQ_SOURCE(n)            (1u << (n))
+/* Interrupt status and enable bits */
+#define KGW_IRQ_TIME_STEP            (1u << 0)
+#define KGW_IRQ_CAN_POLICED          (1u << 1)
+#define KGW_IRQ_BUFFER_REFUSED       (1u << 2)
+#define KGW_IRQ_RECORD_EXPIRED       (1u << 3)
+#define KGW_IRQ_FRER_TIMEOUT         (1u << 4)
+#define KGW_IRQ_FRER_ROGUE           (1u << 5)
+#define KGW_IRQ_METER_RED            (1u << 6)
+#define KGW_IRQ_HOST_FRAME_DROP      (1u << 7)
+#define KGW_IRQ_OVERSIZE             (1u << 8)
+#define KGW_IRQ_CONTAINER_DISCARD    (1u << 9)
+#define KGW_IRQ_CAN_LATE             (1u << 10)
+#define KGW_IRQ_CAN_STALE_STATUS     (1u << 11)
+#define KGW_IRQ_CAN_QUEUE_FULL       (1u << 12)
+#define KGW_IRQ_TIMESTAMP_REPORT     (1u << 13)
+#define KGW_IRQ_TIMESTAMP_LOST       (1u << 14)
+#define KGW_IRQ_HOST_IN_DROP         (1u << 15)
 #define KGW_IRQ_COMMIT_DONE          (1u << 16)
 #define KGW_IRQ_COMMIT_ERROR         (1u << 17)
 #define KGW_IRQ_STAGE_OVERFLOW       (1u << 18)
+#define KGW_IRQ_ALL                  0x0007FFFFu
 
 #define KGW_TABLE_CMD_READ           1u
 #define KGW_TABLE_CMD_STAGE          2u

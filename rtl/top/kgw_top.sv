@@ -109,6 +109,35 @@ module kgw_top
   localparam int unsigned NUM_BUF_CLIENTS = 10;
   localparam int unsigned NUM_IRQ = 16;
 
+  // Interrupt status bits of the unit events
+  localparam int unsigned IRQ_TIME_STEP = 0;
+  localparam int unsigned IRQ_CAN_POLICED = 1;
+  localparam int unsigned IRQ_BUFFER_REFUSED = 2;
+  localparam int unsigned IRQ_RECORD_EXPIRED = 3;
+  localparam int unsigned IRQ_FRER_TIMEOUT = 4;
+  localparam int unsigned IRQ_FRER_ROGUE = 5;
+  localparam int unsigned IRQ_METER_RED = 6;
+  localparam int unsigned IRQ_HOST_FRAME_DROP = 7;
+  localparam int unsigned IRQ_OVERSIZE = 8;
+  localparam int unsigned IRQ_CONTAINER_DISCARD = 9;
+  localparam int unsigned IRQ_CAN_LATE = 10;
+  localparam int unsigned IRQ_CAN_STALE_STATUS = 11;
+  localparam int unsigned IRQ_CAN_QUEUE_FULL = 12;
+  localparam int unsigned IRQ_TIMESTAMP_REPORT = 13;
+  localparam int unsigned IRQ_TIMESTAMP_LOST = 14;
+  localparam int unsigned IRQ_HOST_IN_DROP = 15;
+
+  // Statistics reporters
+  localparam int unsigned REPORTER_CAN_INGRESS = 0;
+  localparam int unsigned REPORTER_PACKER = 1;
+  localparam int unsigned REPORTER_FRER = 2;
+  localparam int unsigned REPORTER_ETH_INGRESS_A = 3;
+  localparam int unsigned REPORTER_UNPACKER = 5;
+  localparam int unsigned REPORTER_CAN_EGRESS = 6;
+  localparam int unsigned REPORTER_EGRESS_SCHED_A = 7;
+  localparam int unsigned REPORTER_HOST_PORT = 9;
+  localparam logic [3:0] MESSAGE_TIMESTAMP_REPORT = 4'd3;
+
   // Windows, table units, reporters and buffer clients with no unit behind them
   localparam logic [NUM_WINDOWS-1:0] WINDOW_ABSENT = 14'b00_0000_0000_0001;
   localparam logic [NUM_TABLE_UNITS-1:0] TABLE_ABSENT = 9'b0_0000_0000;
@@ -153,11 +182,81 @@ module kgw_top
     end
   end
 
-  // Registers and table access
+  // Events taken by statistics, refused allocations and host_out message starts
   logic [NUM_IRQ-1:0] irq_sources;
+  logic [NUM_REPORTERS-1:0] reported;
+  logic [NUM_REPORTERS-1:0][STAT_COUNTER_W-1:0] reported_counter;
+  logic [NUM_BUF_CLIENTS-1:0] refused;
+  logic [NUM_PORTS-1:0] meter_red;
+  logic [NUM_PORTS-1:0] host_frame_drop;
+  logic [NUM_PORTS-1:0] oversize;
+  logic container_discard;
+  logic frer_timeout_reset;
+  logic report_lost;
+  logic host_out_first;
 
-  assign irq_sources = '0;
+  for (genvar index = 0; index < NUM_REPORTERS; index++) begin : g_reported
+    assign reported[index] = reporters[index].valid && reporters[index].ready;
+    assign reported_counter[index] = reporters[index].event_data.counter;
+  end
 
+  for (genvar index = 0; index < NUM_BUF_CLIENTS; index++) begin : g_refused
+    assign refused[index] = buf_clients[index].alloc_resp_valid && !buf_clients[index].alloc_resp_ok;
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_events
+    assign meter_red[port] = reported[REPORTER_ETH_INGRESS_A+port]
+        && reported_counter[REPORTER_ETH_INGRESS_A+port] == STAT_COUNTER_W'(DROP_METER_RED);
+    assign host_frame_drop[port] = reported[REPORTER_ETH_INGRESS_A+port]
+        && reported_counter[REPORTER_ETH_INGRESS_A+port] == STAT_COUNTER_W'(DROP_CONGESTED);
+    assign oversize[port] = reported[REPORTER_EGRESS_SCHED_A+port]
+        && reported_counter[REPORTER_EGRESS_SCHED_A+port] == STAT_COUNTER_W'(DROP_OVERSIZE);
+  end
+
+  always_comb begin
+    unique case (reported_counter[REPORTER_UNPACKER])
+      STAT_COUNTER_W'(DROP_BAD_VERSION), STAT_COUNTER_W'(DROP_BAD_LENGTH), STAT_COUNTER_W'(DROP_BAD_COUNT),
+      STAT_COUNTER_W'(DROP_BAD_DLC), STAT_COUNTER_W'(DROP_TRUNCATED), STAT_COUNTER_W'(DROP_LAUNCH_RANGE):
+      container_discard = reported[REPORTER_UNPACKER];
+      default: container_discard = 1'b0;
+    endcase
+  end
+
+  // Mark the next host_out beat as a message header
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_out_first <= 1'b1;
+    end else if (host_out_tvalid && host_out_tready) begin
+      host_out_first <= host_out_tlast;
+    end
+  end
+
+  assign irq_sources[IRQ_TIME_STEP] = time_bus.step_valid;
+  assign irq_sources[IRQ_CAN_POLICED] = reported[REPORTER_CAN_INGRESS]
+      && reported_counter[REPORTER_CAN_INGRESS] == STAT_COUNTER_W'(DROP_POLICED);
+  assign irq_sources[IRQ_BUFFER_REFUSED] = |refused;
+  assign irq_sources[IRQ_RECORD_EXPIRED] = reported[REPORTER_PACKER]
+      && reported_counter[REPORTER_PACKER] == STAT_COUNTER_W'(DROP_EXPIRED);
+  assign irq_sources[IRQ_FRER_TIMEOUT] = frer_timeout_reset;
+  assign irq_sources[IRQ_FRER_ROGUE] = reported[REPORTER_FRER]
+      && reported_counter[REPORTER_FRER] == STAT_FRER_ROGUE;
+  assign irq_sources[IRQ_METER_RED] = |meter_red;
+  assign irq_sources[IRQ_HOST_FRAME_DROP] = |host_frame_drop;
+  assign irq_sources[IRQ_OVERSIZE] = |oversize;
+  assign irq_sources[IRQ_CONTAINER_DISCARD] = container_discard;
+  assign irq_sources[IRQ_CAN_LATE] = reported[REPORTER_CAN_EGRESS]
+      && reported_counter[REPORTER_CAN_EGRESS] == STAT_LATE;
+  assign irq_sources[IRQ_CAN_STALE_STATUS] = reported[REPORTER_CAN_EGRESS]
+      && reported_counter[REPORTER_CAN_EGRESS] == STAT_STALE_STATUS;
+  assign irq_sources[IRQ_CAN_QUEUE_FULL] = reported[REPORTER_CAN_EGRESS]
+      && reported_counter[REPORTER_CAN_EGRESS] == STAT_COUNTER_W'(DROP_TX_QUEUE_FULL);
+  assign irq_sources[IRQ_TIMESTAMP_REPORT] = host_out_tvalid && host_out_tready && host_out_first
+      && host_out_tdata[3:0] == MESSAGE_TIMESTAMP_REPORT;
+  assign irq_sources[IRQ_TIMESTAMP_LOST] = report_lost;
+  assign irq_sources[IRQ_HOST_IN_DROP] = reported[REPORTER_HOST_PORT]
+      && reported_counter[REPORTER_HOST_PORT] < STAT_COUNTER_W'(STAT_FRAMES_IN);
+
+  // Registers and table access
   kgw_regs #(
     .NUM_WINDOWS(NUM_WINDOWS),
     .NUM_TABLE_UNITS(NUM_TABLE_UNITS),
@@ -269,7 +368,8 @@ module kgw_top
     .stat(reporters[2]),
     .time_bus(time_bus),
     .generate_port(frer_generate),
-    .contexts(frer_contexts)
+    .contexts(frer_contexts),
+    .timeout_reset(frer_timeout_reset)
   );
 
   // Egress schedulers
@@ -413,6 +513,7 @@ module kgw_top
     .egress_buffer(buf_clients[9]),
     .timestamp_valid(timestamp_valid),
     .timestamp_tag(timestamp_tag),
+    .report_lost(report_lost),
     .host_in_tdata(host_in_tdata),
     .host_in_tkeep(host_in_tkeep),
     .host_in_tlast(host_in_tlast),
