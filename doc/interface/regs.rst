@@ -248,8 +248,9 @@ the two events.
      - An allocation refused to any producer, because no cell is free, the
        account is above 263, or the account has used its reservation and
        its shared usage has reached the shared pool's threshold
-     - The clock in which the buffer manager's ``REFUSED`` register counts
-       the refusal
+     - The clock in which the buffer manager's ``REFUSED`` counter takes
+       the refusal, so the bit is set before any ``REFUSED`` read that
+       shows it is answered
    * - 3
      - ``RECORD_EXPIRED``
      - Packer
@@ -319,8 +320,9 @@ the two events.
      - ``TIMESTAMP_LOST``
      - Host port
      - A timestamp or drop report lost because the report queue is full
-     - The clock in which the host port's ``TIMESTAMP_LOST`` register counts
-       the loss
+     - The clock in which the host port's ``TIMESTAMP_LOST`` counter takes
+       the loss, so the bit is set before any ``TIMESTAMP_LOST`` read that
+       shows it is answered
    * - 15
      - ``HOST_IN_DROP``
      - Host port
