@@ -615,8 +615,9 @@ port. The statistics chapter gives how a counter is selected and read.
      - Reserved
    * - 22
      - Launch out of range
-     - Unpacker, the container's launch time is more than 2\ :sup:`31` - 1
-       ns from the time, so the whole container is discarded
+     - Unpacker, the container time plus the stream's latency is more than
+       2\ :sup:`31` - 1 ns after the time or more than 2\ :sup:`30` ns before
+       it, so the whole container is discarded
 
 Besides the drops, the counter sets hold frames in and out, the IEEE 802.1CB
 recovery counters, meter yellow marks, late launches, stale transmit

@@ -41,7 +41,8 @@ Ports
      - Statistics events
    * - ``time_bus``
      - ``kgw_time_if.sink``
-     - Not used. Launch times come from the container time
+     - ``linear_ns`` and ``monotonic_ns``, sampled once per container for
+       its launch time. ``step_valid`` and ``step_offset`` are not used
    * - ``fabric_in``
      - ``kgw_fabric_sink_if.consumer``
      - Containers, head descriptor ``desc_unpacker_t``. Only the
@@ -97,10 +98,12 @@ field (bytes 28 and 29, big-endian).
 #. The number of records found by the walk must equal the record count
    (byte 27). Otherwise the reason is ``DROP_BAD_COUNT``. A container with
    *R* = 0 must have a count of 0.
+#. The launch time must be in range (section "Launch time"). Otherwise the
+   reason is ``DROP_LAUNCH_RANGE``.
 
-The reason is therefore that of the first fault met when the container is
-read from the front, as a receiver that parses the records in order would
-report it. A DLC fault in an earlier record wins over a truncated last record,
+The reason of the first four checks is therefore that of the first fault met
+when the container is read from the front, as a receiver that parses the
+records in order would report it. A DLC fault in an earlier record wins over a truncated last record,
 and a truncated last record wins over the count mismatch it causes. The walk
 cannot go on past a faulty record, because only a record that passed gives a
 trustworthy offset for the next one.
@@ -110,7 +113,7 @@ A frame shorter than 40 bytes is always discarded, with
 the frame. Nothing else is checked. The addresses, the tags, the EtherTypes, the flags,
 the reserved bytes, the channel field and the reserved bits of a record, and
 the padding are passed over. The first pass takes about one clock per record
-plus the read latency of each cell.
+plus the read latency of each cell, and four more clocks for the launch time.
 
 Second pass: fan-out
 --------------------
@@ -135,9 +138,8 @@ with one flit per cell.
    * - Field
      - Value
    * - ``launch_time``
-     - Low 32 bits of the container time (bytes 36 to 39, big-endian) plus
-       the stream's latency, modulo 2\ :sup:`32`, plus the time steps of
-       section "Time steps"
+     - The container's launch time in ``monotonic_ns`` (section "Launch
+       time"), the same for every copy
    * - ``header.id``
      - Record bytes 4 to 7, big-endian, low 29 bits
    * - ``header.ide``, ``fdf``, ``brs``, ``esi``
@@ -217,7 +219,7 @@ Statistics
    * - ``STAT_FRAMES_IN``
      - Stream set (stream), then port set (port)
      - Container passed the checks
-   * - ``DROP_BAD_VERSION`` to ``DROP_TRUNCATED``
+   * - ``DROP_BAD_VERSION`` to ``DROP_TRUNCATED``, ``DROP_LAUNCH_RANGE``
      - Stream set (stream), then port set (port)
      - Container discarded, with its one reason
    * - ``DROP_NO_BUFFER``
@@ -271,30 +273,55 @@ container whose last beat has just entered Ethernet ingress is therefore not
 yet seen in ``STATUS``, because it first passes Ethernet ingress, FRER
 recovery and the cell fabric.
 
-Time steps
-----------
+Launch time
+-----------
 
-A launch time keeps its distance to the time across a step, as the frames
-held in CAN egress do (CAN egress chapter, section "Time steps"), so the
-frames of one container are released together. The unpacker adds to a
-copy's launch time every ``step_offset`` from the clock in which the
-container's launch time is computed up to the clock in which the copy's head
-flit is first offered to the fabric, both included. CAN egress adds the steps
-that come after the copy's tail flit has reached it.
+Every copy carries its launch time in the free-running count
+(``monotonic_ns``), which the time base advances like the time but never
+steps, and CAN egress compares it with that count only. The unpacker
+converts the container time to this count once per container, in the first
+pass. In the clock in which the first pass starts, it samples ``linear_ns``
+as *N* and ``monotonic_ns`` as *M*. With *C* the container time (bytes 32 to
+39, big-endian) and *D* the difference
 
-A step that comes while a copy is inside the cell fabric, with its head flit
-offered and its tail flit not yet taken by CAN egress, is added by neither
-unit. That copy is then released the step's offset apart from the other
-frames of its container. Only the copies in transit in the clock of the step
-are affected, at most the four flits of the fabric's sink lane and the flits
-of the copy being sent.
+.. code-block:: none
+
+   D = (C + latency_ns - N) mod 2^64, read as a signed 64-bit number
+
+the launch time of every copy is (*M* + *D*) mod 2\ :sup:`32`. ``latency_ns``
+is that of the receive map entry read for the container.
+
+*D* must lie in [-2\ :sup:`30`, 2\ :sup:`31` - 1] ns. A container whose *D*
+is outside that range fails the fifth check and is discarded with
+``DROP_LAUNCH_RANGE``, so it produces no CAN output. The check is made for
+every container that passed the other four checks, whatever its receive map
+entry holds. The late side of the range is half the wrap-safe range of a
+32-bit difference. This leaves a late copy 2\ :sup:`30` ns (about 1.07 s) to
+reach and wait in CAN egress before its distance to ``monotonic_ns`` would
+wrap and make it look far in the future.
+
+A negative *D* means that the container arrived after its launch time. Its
+copies are made as usual, and their launch time has already been reached by
+``monotonic_ns``, so they are eligible as soon as CAN egress takes them and
+CAN egress counts them late.
+
+The first pass starts in the clock after the container's tail flit is
+accepted, or later in the first clock in which ``pause_request`` is low. A
+time step shows in ``linear_ns`` in the clock of ``step_valid`` (time base
+chapter), so a step whose ``step_valid`` comes in or before the sampling clock
+is part of *N*. A step that comes later, in the first pass or after it,
+changes nothing for the container and takes effect from the next container.
+No unit adds a step to a launch time once it is converted. A step, forward
+or backward, therefore leaves the wait of every copy unchanged, whether the
+copy is in the unpacker, in the cell fabric or in CAN egress.
 
 The unit test ``step_fanout`` steps the time by 5,000 ns and by -7,000 ns
-while two containers of 738 one-cell copies are fanned out. Its testbench
-shifts the copies it has already taken as CAN egress does and checks that
-every copy of a container ends at the same launch time, which is the
-container time plus the latency plus the step. The testbench has no cell
-fabric, so the copies in transit described above are not exercised there.
+while containers of 738 one-cell copies are fanned out, and by 3,000 ns
+inside a first pass. Every copy must carry the launch time of the time
+sampled when its first pass started. The unit test ``launch_range`` sends
+containers whose *D* is at both ends of the range and just outside them,
+containers 2\ :sup:`32` ns and more away from the time, and a container that
+is late on arrival.
 
 Reset and shared resources
 --------------------------
