@@ -5,9 +5,10 @@ SHELL := bash
 
 BUILD := build
 
-# Designs to lint, each a top of rtl/kgw.f
+# Designs to lint, each a top of rtl/kgw.f, alone and with the checkers of rtl/kgw_chk.f bound
 LINT_TOPS ?= kgw_top
 DESIGN_FILES ?= rtl/kgw.f
+CHECKER_FILES ?= rtl/kgw_chk.f
 MACRO_FILES := rtl/kgw_macros_sim.f
 MACRO_MODELS = $(shell cat $(MACRO_FILES))
 
@@ -25,18 +26,22 @@ include tools/tools.mk
 
 all: lint test elab
 
-# Lint every top with both readers, and fail at the end if any failed
+# Lint every top and build with both readers, and fail at the end if any failed
 lint:
 	@mkdir -p $(BUILD)/lint
 	@status=0; \
 	if [ -z "$(strip $(LINT_TOPS))" ]; then echo "lint: no top given in LINT_TOPS"; status=1; fi; \
 	for top in $(LINT_TOPS); do \
-	  echo "lint: Verilator -Wall on $$top"; \
-	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(MACRO_FILES) -f $(DESIGN_FILES) --top-module $$top \
-	    2>&1 | tee $(BUILD)/lint/verilator_$$top.log || status=1; \
-	  echo "lint: slang on $$top"; \
-	  $(SLANG) $(SLANG_FLAGS) -f $(MACRO_FILES) -f $(DESIGN_FILES) --top $$top \
-	    2>&1 | tee $(BUILD)/lint/slang_$$top.log || status=1; \
+	  for build in plain checked; do \
+	    files="-f $(DESIGN_FILES)"; \
+	    if [ $$build = checked ]; then files="$$files -f $(CHECKER_FILES)"; fi; \
+	    echo "lint: Verilator -Wall on $$top ($$build)"; \
+	    $(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(MACRO_FILES) $$files --top-module $$top \
+	      2>&1 | tee $(BUILD)/lint/verilator_$${top}_$$build.log || status=1; \
+	    echo "lint: slang on $$top ($$build)"; \
+	    $(SLANG) $(SLANG_FLAGS) -f $(MACRO_FILES) $$files --top $$top \
+	      2>&1 | tee $(BUILD)/lint/slang_$${top}_$$build.log || status=1; \
+	  done; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; else echo "lint: passed"; fi; \
 	exit $$status

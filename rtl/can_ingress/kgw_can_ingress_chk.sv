@@ -10,7 +10,6 @@ module kgw_can_ingress_chk
   input logic                                  init_done,
 
   // Receive handover
-  input logic [NUM_CAN-1:0]                    can_rx_valid,
   input logic [NUM_CAN-1:0]                    can_rx_ready,
 
   // Fabric lanes
@@ -66,7 +65,10 @@ module kgw_can_ingress_chk
 
   // Record writer
   input logic                                  verdict_pop,
+  // Only the fields that decide the copies are checked
+  /* verilator lint_off UNUSEDSIGNAL */
   input verdict_t                              verdict_head,
+  /* verilator lint_on UNUSEDSIGNAL */
   input can_ch_t                               copy_channel,
 
   // Dispatch
@@ -227,8 +229,11 @@ module kgw_can_ingress_chk
   logic [NUM_VCS-1:0][1:0] head_cells;
 
   always_comb begin
+    // Only the record length of each descriptor is checked
+    /* verilator lint_off UNUSEDSIGNAL */
     desc_packer_t packer_desc;
     desc_can_egress_t egress_desc;
+    /* verilator lint_on UNUSEDSIGNAL */
     packer_desc = desc_packer_t'(fabric_flit[VC_SCHEDULED].desc);
     egress_desc = desc_can_egress_t'(fabric_flit[VC_BEST_EFFORT].desc);
     head_length[VC_SCHEDULED] = packer_desc.length;
@@ -296,7 +301,6 @@ bind kgw_can_ingress kgw_can_ingress_chk u_can_ingress_chk (
   .rst_n(rst_n),
   .operational(operational),
   .init_done(init_done),
-  .can_rx_valid(can_rx_valid),
   .can_rx_ready(can_rx_ready),
   .fabric_valid(fabric.valid),
   .fabric_ready(fabric.ready),

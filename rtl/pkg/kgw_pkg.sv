@@ -3,7 +3,6 @@
 package kgw_pkg;
 
   // Clock and time
-  localparam int unsigned CLK_PERIOD_PS = 3000;
   localparam int unsigned TIME_W = 32;
   localparam int unsigned LINEAR_W = 64;
   localparam int unsigned FRAC_W = 32;
@@ -53,8 +52,6 @@ package kgw_pkg;
   // CAN frame limits
   localparam int unsigned CAN_ID_W = 29;
   localparam int unsigned DLC_W = 4;
-  localparam int unsigned CAN_MAX_DATA = 64;
-  localparam int unsigned CAN_PAYLOAD_WORDS = 16;
   localparam int unsigned TX_TAG_W = 4;
 
   typedef struct packed {
@@ -130,7 +127,6 @@ package kgw_pkg;
   localparam int unsigned ENDPOINT_W = 3;
   localparam int unsigned NUM_VCS = 2;
   localparam int unsigned SINK_FIFO_DEPTH = 4;
-  localparam int unsigned CREDIT_W = 3;
 
   typedef enum logic [ENDPOINT_W-1:0] {
     SRC_CAN_INGRESS = 3'd0,
