@@ -412,32 +412,40 @@ listed are reserved. Write them as zero, they read as zero.
 A meter read returns the rates and sizes, not the bucket levels. A write
 answers with zero data.
 
-The unit takes one table request at a time and holds ``req_ready`` low until
-it has answered, and it accepts requests once ``operational`` is high. An
-index out of range, a filter write with ``GATE_MODE`` 3, or a table id that
-the unit does not own is answered with ``resp_error`` two clocks after
-acceptance and changes nothing. Identification and filter accesses are
-answered four clocks after acceptance at the earliest and meter accesses
-seven, later while frames use the pipelines. A table access waits while a
+The unit accepts table requests once ``operational`` is high. A write is
+answered in the clock after it is accepted, and it is then applied from a
+two-entry queue, in the order the requests were accepted. An index out of
+range, a filter write with ``GATE_MODE`` 3, or a table id that the unit does
+not own is answered with ``resp_error`` in the clock after acceptance and
+changes nothing. A read waits in the same queue behind the writes accepted
+before it, so it returns their values. Identification and filter reads are
+answered four clocks after acceptance at the earliest and meter reads seven,
+later while frames use the pipelines. ``req_ready`` is low while a read waits
+for its answer and while the queue is full. A queued request waits while a
 frame's filter read is due, so it never changes an entry that a lookup in
 flight is reading.
 
-A write outside a commit is applied between two lookups. A lookup accepted
-before the write uses the old entry and a lookup accepted after it uses the
-new one.
+While the queue holds a request, no frame is admitted to identification or
+to the meter. A write is therefore applied before any lookup that starts
+after its answer, and a lookup accepted before the write is applied uses the
+old entry. A write that meets no lookup in flight enters the identification
+RAMs, the filter RAM or the meter pipeline in the clock of its answer.
 
 Commit pause
 ~~~~~~~~~~~~
 
-While ``pause_request`` is high, no frame is admitted to identification or
-to the meter. ``paused`` rises once no frame is left in either pipeline, at
-most 12 clocks after ``pause_request`` (measured at most 5 in the
+While ``pause_request`` is high, and until the table queue is empty after it
+falls, no frame is admitted to identification or to the meter. ``paused``
+rises once no frame is left in either pipeline, at most 12 clocks after
+``pause_request`` (measured at most 5 in the
 ``commit`` test at seeds 1 to 8), and stays high until ``pause_request``
 falls. The MAC streams are still accepted during the pause, and frames wait
 in the contexts. The meter walker keeps running.
 
-A pause of up to 114 clocks, the longest commit of the register chapter
-(Tables, Commit), drops no frame as long as each MAC client stream delivers
+Because every write is taken in the clock it is offered and answered in the
+next clock, a commit of 16 writes to the unit's tables pauses it for no more
+than the 114 clocks of the register chapter (Tables, Commit). A pause of up
+to 114 clocks drops no frame as long as each MAC client stream delivers
 no faster than the line rate of the port (1 Gb/s, one beat per 32 ns). A
 frame then takes at least 224 clocks from its first beat to the first beat
 of the next frame on the same stream, so no frame both starts and ends
@@ -532,6 +540,13 @@ staging and queue limits and the commit pause rules.
        clocks until they end, each pause 40 to 114 clocks long (a third of
        them 114). ``paused`` must rise within 12 clocks, and every frame must
        be delivered.
+   * - ``commit_writes``
+     - 120 frames at 1 Gb/s on both contexts and commits of 16 writes to the
+       identification, filter and meter tables every 20 to 600 clocks until
+       they end, issued as the registers unit does. Every write must be taken
+       when offered and answered in the next clock, every pause must last no
+       more than 114 clocks, every frame must be delivered, and the last
+       commit's entries must read back (three seeds)
    * - ``meter_shared``
      - 60 frames on one meter from both contexts at one beat per clock.
        Exactly 20 green, 15 yellow and 25 red frames in any order
@@ -579,7 +594,9 @@ over an idle time near 2\ :sup:`31` ns or the excess rate, and the overrun
 drop of step 1 is not predicted exactly.
 
 Every entry of ``tests.txt`` passes with assertions on, ``line_rate`` at
-seeds 1 to 10 and ``commit`` at seeds 1 to 8.
+seeds 1 to 10, ``commit`` at seeds 1 to 8 and ``commit_writes`` at seeds 1
+to 3. In ``commit_writes`` the longest pause of a seed was 50 to 53 clocks
+(``make test``).
 
 The model of the testbench was written together with the RTL of this unit,
 so it is not an independent check.

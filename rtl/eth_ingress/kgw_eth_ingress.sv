@@ -37,13 +37,15 @@ module kgw_eth_ingress
   localparam table_id_e FILTER_TABLE = (PORT == 0) ? TABLE_STREAM_FILTER_A : TABLE_STREAM_FILTER_B;
   localparam table_id_e METER_TABLE = (PORT == 0) ? TABLE_METER_A : TABLE_METER_B;
 
-  typedef enum logic [2:0] {
-    TABLE_IDLE   = 3'd0,
-    TABLE_LOOKUP = 3'd1,
-    TABLE_METER  = 3'd2,
-    TABLE_WAIT   = 3'd3,
-    TABLE_REFUSE = 3'd4
-  } table_step_e;
+  localparam int TABLE_QUEUE_DEPTH = 2;
+
+  typedef struct packed {
+    logic                    write;
+    logic                    meter;
+    logic                    filter;
+    logic [8:0]              index;
+    logic [TABLE_DATA_W-1:0] data;
+  } table_request_t;
 
   // Init sweep
   logic [STREAM_W:0] sweep_count;
@@ -115,19 +117,22 @@ module kgw_eth_ingress
   // Registers and tables
   logic unmatched_to_host;
   logic csr_answer;
-  table_step_e table_step;
-  logic table_write;
-  logic [8:0] table_index;
-  logic [TABLE_DATA_W-1:0] table_data;
+  logic table_accept;
+  logic table_push_ready;
+  logic table_valid;
+  logic table_pop;
+  table_request_t table_in;
+  table_request_t table_head;
+  logic [$clog2(TABLE_QUEUE_DEPTH+1)-1:0] table_level;
+  logic read_waiting;
+  logic lookup_hold;
   logic lookup_table_ready;
   logic lookup_table_resp;
   logic [TABLE_DATA_W-1:0] lookup_table_data;
   logic meter_table_ready;
   logic meter_table_resp;
   logic [TABLE_DATA_W-1:0] meter_table_data;
-  logic table_filter;
   logic table_refused;
-  logic table_is_filter;
 
   // Init sweep clears the identification, filter and meter tables
   always_ff @(posedge clk) begin
@@ -237,7 +242,7 @@ module kgw_eth_ingress
   kgw_eth_ingress_lookup u_lookup (
     .clk(clk),
     .rst_n(rst_n),
-    .hold(tables.pause_request),
+    .hold(lookup_hold),
     .busy(lookup_busy),
     .sweep_valid(sweep_valid),
     .sweep_index(sweep_count[STREAM_W-1:0]),
@@ -246,12 +251,12 @@ module kgw_eth_ingress
     .request_key(lookup_key),
     .response_valid(lookup_resp_valid),
     .response(lookup_resp),
-    .table_valid(table_step == TABLE_LOOKUP),
+    .table_valid(table_valid && !table_head.meter),
     .table_ready(lookup_table_ready),
-    .table_filter(table_filter),
-    .table_write(table_write),
-    .table_index(table_index),
-    .table_data(table_data),
+    .table_filter(table_head.filter),
+    .table_write(table_head.write),
+    .table_index(table_head.index),
+    .table_data(table_head.data),
     .table_resp_valid(lookup_table_resp),
     .table_resp_data(lookup_table_data),
     .sticky_closed(sticky_closed),
@@ -264,7 +269,7 @@ module kgw_eth_ingress
   kgw_eth_ingress_meter u_meter (
     .clk(clk),
     .rst_n(rst_n),
-    .hold(tables.pause_request),
+    .hold(lookup_hold),
     .busy(meter_busy),
     .now(time_bus.monotonic_ns),
     .sweep_valid(sweep_valid),
@@ -277,11 +282,11 @@ module kgw_eth_ingress
     .result_valid(meter_result_valid),
     .result_context(meter_result_context),
     .result_color(meter_result_color),
-    .table_valid(table_step == TABLE_METER),
+    .table_valid(table_valid && table_head.meter),
     .table_ready(meter_table_ready),
-    .table_write(table_write),
-    .table_index(table_index[7:0]),
-    .table_data(table_data),
+    .table_write(table_head.write),
+    .table_index(table_head.index[7:0]),
+    .table_data(table_head.data),
     .table_resp_valid(meter_table_resp),
     .table_resp_data(meter_table_data)
   );
@@ -366,9 +371,11 @@ module kgw_eth_ingress
     end
   end
 
-  // Table requests, one at a time
-  assign tables.req_ready = operational && table_step == TABLE_IDLE;
-  assign table_filter = table_is_filter;
+  // Answer writes and refusals in the next clock, and apply the writes from a queue in order.
+  // Lookups wait while the queue holds a request, so none that starts after an answer misses its write.
+  assign lookup_hold = tables.pause_request || table_valid;
+  assign tables.req_ready = operational && table_push_ready && !read_waiting;
+  assign table_accept = tables.req_valid && tables.req_ready;
 
   always_comb begin
     table_refused = 1'b1;
@@ -382,60 +389,56 @@ module kgw_eth_ingress
     end
   end
 
+  assign table_in = '{
+    write: tables.req_write,
+    meter: tables.req_table == METER_TABLE,
+    filter: tables.req_table == FILTER_TABLE,
+    index: tables.req_index[8:0],
+    data: tables.req_data
+  };
+
+  kgw_fifo #(
+    .WIDTH($bits(table_request_t)),
+    .DEPTH(TABLE_QUEUE_DEPTH)
+  ) u_table_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(table_accept && !table_refused),
+    .in_ready(table_push_ready),
+    .in_data(table_in),
+    .out_valid(table_valid),
+    .out_ready(table_pop),
+    .out_data(table_head),
+    .count(table_level)
+  );
+
+  assign table_pop = table_head.meter ? meter_table_ready : lookup_table_ready;
+
+  logic unused_table_level;
+  assign unused_table_level = ^table_level;
+
+  // Only reads are answered by the lookup and the meter, one at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      table_step <= TABLE_IDLE;
+      read_waiting <= 1'b0;
       tables.resp_valid <= 1'b0;
       tables.resp_error <= 1'b0;
       tables.resp_data <= '0;
     end else begin
       tables.resp_valid <= 1'b0;
-      unique case (table_step)
-        TABLE_IDLE: begin
-          if (tables.req_valid && tables.req_ready) begin
-            if (table_refused) begin
-              table_step <= TABLE_REFUSE;
-            end else if (tables.req_table == METER_TABLE) begin
-              table_step <= TABLE_METER;
-            end else begin
-              table_step <= TABLE_LOOKUP;
-            end
-          end
-        end
-        TABLE_LOOKUP: begin
-          if (lookup_table_ready) begin
-            table_step <= TABLE_WAIT;
-          end
-        end
-        TABLE_METER: begin
-          if (meter_table_ready) begin
-            table_step <= TABLE_WAIT;
-          end
-        end
-        TABLE_WAIT: begin
-          if (lookup_table_resp || meter_table_resp) begin
-            table_step <= TABLE_IDLE;
-            tables.resp_valid <= 1'b1;
-            tables.resp_error <= 1'b0;
-            tables.resp_data <= table_write ? '0 : (lookup_table_resp ? lookup_table_data : meter_table_data);
-          end
-        end
-        default: begin
-          table_step <= TABLE_IDLE;
-          tables.resp_valid <= 1'b1;
-          tables.resp_error <= 1'b1;
-          tables.resp_data <= '0;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tables.req_valid && tables.req_ready) begin
-      table_write <= tables.req_write;
-      table_index <= tables.req_index[8:0];
-      table_data <= tables.req_data;
-      table_is_filter <= tables.req_table == FILTER_TABLE;
+      tables.resp_error <= 1'b0;
+      tables.resp_data <= '0;
+      if (table_accept && (table_refused || tables.req_write)) begin
+        tables.resp_valid <= 1'b1;
+        tables.resp_error <= table_refused;
+      end else if (table_accept) begin
+        read_waiting <= 1'b1;
+      end
+      if (lookup_table_resp || meter_table_resp) begin
+        read_waiting <= 1'b0;
+        tables.resp_valid <= 1'b1;
+        tables.resp_data <= lookup_table_resp ? lookup_table_data : meter_table_data;
+      end
     end
   end
 

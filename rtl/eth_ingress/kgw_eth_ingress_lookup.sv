@@ -231,7 +231,7 @@ module kgw_eth_ingress_lookup
       stage1_table <= grant_table;
       stage2_lookup <= stage1_lookup;
       stage3_lookup <= stage2_lookup;
-      table_resp_valid <= stage1_table;
+      table_resp_valid <= stage1_table && stage1_read;
     end
   end
 

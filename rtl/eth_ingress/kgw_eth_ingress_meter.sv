@@ -352,7 +352,7 @@ module kgw_eth_ingress_meter
     if (!rst_n) begin
       table_resp_valid <= 1'b0;
     end else begin
-      table_resp_valid <= stage4.valid && (stage4.op == METER_OP_READ || stage4.op == METER_OP_WRITE);
+      table_resp_valid <= stage4.valid && stage4.op == METER_OP_READ;
     end
   end
 

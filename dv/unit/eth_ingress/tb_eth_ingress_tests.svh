@@ -997,6 +997,143 @@
     check_all();
   endtask
 
+  // Offer one staged write as the registers unit does, and require it taken at once and answered next clock
+  task automatic commit_write(input table_id_e table_id, input int index, input logic [127:0] data);
+    tables.req_valid <= 1'b1;
+    tables.req_write <= 1'b1;
+    tables.req_table <= table_id;
+    tables.req_index <= TABLE_INDEX_W'(index);
+    tables.req_data <= data;
+    @(posedge clk);
+    if (!tables.req_ready) fail($sformatf("commit write to table %0d index %0d not taken when offered", table_id, index));
+    while (!tables.req_ready) @(posedge clk);
+    tables.req_valid <= 1'b0;
+    @(posedge clk);
+    if (!tables.resp_valid) begin
+      fail($sformatf("commit write to table %0d index %0d not answered in the next clock", table_id, index));
+      while (!tables.resp_valid) @(posedge clk);
+    end
+    if (tables.resp_error) fail($sformatf("commit write to table %0d index %0d refused", table_id, index));
+    @(posedge clk);
+  endtask
+
+  // Commits of 16 staged writes while frames arrive at line rate on both contexts
+  task automatic test_commit_writes();
+    localparam int LONGEST_PAUSE = 114;
+    localparam int WRITES = 16;
+    bit traffic_entry[int];
+    int commits;
+    int longest_pause;
+    int longest_wait;
+    for (int stream = 0; stream < 4; stream++) begin
+      place_stream(48'h0200_0000_0300 + 48'(stream), 12'(stream + 1), stream, 60 + stream);
+      set_filter(60 + stream, container_filter(1522), 0);
+      traffic_entry[stream * 128 + way_slot(48'h0200_0000_0300 + 48'(stream), 12'(stream + 1), stream)] = 1;
+    end
+    sync_contexts();
+    line_rate_pacing = 1;
+    $display("  120 frames at 1 Gb/s on each context, commits of %0d writes", WRITES);
+    for (int index = 0; index < 120; index++) begin
+      frame_t frame;
+      int stream;
+      stream = $urandom_range(3);
+      frame.data = build_frame(48'h0200_0000_0300 + 48'(stream), 1, 12'(stream + 1), 1, index, 16'h88B5,
+                               $urandom_range(60, 300));
+      frame.mac_error = 0;
+      frame.context_index = index % 2;
+      predict(frame, 0);
+      send_queue[index % 2].push_back(frame);
+    end
+
+    commits = 0;
+    longest_pause = 0;
+    longest_wait = 0;
+    while (send_queue[0].size() > 0 || send_queue[1].size() > 0 || driving[0] || driving[1]) begin
+      longint request_clock;
+      int waited;
+      int pause_clocks;
+      repeat ($urandom_range(20, 600)) @(posedge clk);
+
+      // Pause, then issue the writes one at a time in the order staged
+      tables.pause_request <= 1'b1;
+      request_clock = clock_count;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!tables.paused);
+      if (waited > 12) fail($sformatf("paused after %0d clocks", waited));
+      if (waited > longest_wait) longest_wait = waited;
+      for (int write = 0; write < WRITES; write++) begin
+        int slot;
+        logic [127:0] entry;
+        slot = 100 + (commits * WRITES + write) % 150;
+        entry = '0;
+        case (write % 3)
+          0: begin
+            bit [47:0] destination;
+            int way;
+            destination = 48'h0200_0000_0400 + 48'(slot);
+            way = write % 4;
+            if (traffic_entry.exists(way * 128 + way_slot(destination, 12'd9, way))) way = (way + 1) % 4;
+            if (traffic_entry.exists(way * 128 + way_slot(destination, 12'd9, way))) way = (way + 1) % 4;
+            entry[11:0] = 12'd9;
+            entry[59:12] = destination;
+            entry[63] = 1'b1;
+            entry[71:64] = 8'(slot);
+            commit_write(TABLE_STREAM_ID_A, way * 128 + way_slot(destination, 12'd9, way), entry);
+            id_stream[{destination, 12'd9}] = slot;
+          end
+          1: begin
+            entry[0] = 1'b1;
+            entry[1] = 1'b1;
+            entry[27:16] = 12'(slot + 100);
+            commit_write(TABLE_STREAM_FILTER_A, slot, entry);
+            filter_model[slot] = container_filter(slot + 100);
+            sticky_model[slot] = 0;
+          end
+          default: begin
+            entry[47:32] = 16'(1000 + slot);
+            entry[111:96] = 16'(2000 + slot);
+            commit_write(TABLE_METER_A, slot, entry);
+            meter_committed[slot] = 1000 + slot;
+            meter_excess[slot] = 2000 + slot;
+          end
+        endcase
+      end
+
+      // Drop the request the clock after the last answer
+      tables.pause_request <= 1'b0;
+      pause_clocks = int'(clock_count - request_clock);
+      if (pause_clocks > LONGEST_PAUSE) fail($sformatf("commit of %0d writes paused %0d clocks, bound %0d", WRITES,
+                                                       pause_clocks, LONGEST_PAUSE));
+      if (pause_clocks > longest_pause) longest_pause = pause_clocks;
+      commits++;
+      @(posedge clk);
+    end
+    $display("  %0d commits of %0d writes, paused at most %0d clocks after the request, pauses up to %0d clocks",
+             commits, WRITES, longest_wait, longest_pause);
+    if (commits < 3) fail($sformatf("only %0d commits ran during the traffic", commits));
+    check_all();
+
+    // Read back the entries of the last commit
+    for (int write = 0; write < WRITES; write++) begin
+      int slot;
+      logic [127:0] value;
+      bit error;
+      slot = 100 + ((commits - 1) * WRITES + write) % 150;
+      if (write % 3 == 1) begin
+        table_access(TABLE_STREAM_FILTER_A, slot, 1'b0, '0, value, error);
+        if (error || value[27:16] != 12'(slot + 100)) fail($sformatf("filter %0d reads %h after the commit", slot, value));
+      end else if (write % 3 == 2) begin
+        table_access(TABLE_METER_A, slot, 1'b0, '0, value, error);
+        if (error || value[47:32] != 16'(1000 + slot) || value[111:96] != 16'(2000 + slot))
+          fail($sformatf("meter %0d reads %h after the commit", slot, value));
+      end
+      checked++;
+    end
+  endtask
+
   // Reset in mid-frame, then resynchronize, then access in the first clock after init
   task automatic test_reset_resync();
     frame_t frame;
@@ -1114,6 +1251,7 @@
       "line_rate": test_line_rate();
       "reset_resync": test_reset_resync();
       "commit": test_commit();
+      "commit_writes": test_commit_writes();
       "meter_shared": test_meter_shared();
       "meter_refill": test_meter_refill();
       "random": test_random();
