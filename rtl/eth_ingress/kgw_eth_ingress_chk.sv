@@ -39,6 +39,11 @@ module kgw_eth_ingress_chk
   input logic                out_room,
   input logic                paused,
   input logic                pause_request,
+  input logic                table_req_valid,
+  input logic                table_req_ready,
+  input logic                table_req_write,
+  input logic                table_resp_valid,
+  input logic                table_queue_valid,
   input logic                lookup_busy,
   input logic                meter_busy,
   input logic [1:0]          lookup_grant,
@@ -83,6 +88,12 @@ module kgw_eth_ingress_chk
   a_paused_held: assert property (@(posedge clk) disable iff (!rst_n) paused && pause_request |=> paused);
   a_paused_bound: assert property (@(posedge clk) disable iff (!rst_n) $rose(pause_request) |-> ##[1:64] paused);
 
+  // Writes are answered in the next clock, and no lookup starts while one waits to be applied
+  a_write_answer: assert property (@(posedge clk) disable iff (!rst_n)
+    table_req_valid && table_req_ready && table_req_write |=> table_resp_valid);
+  a_queue_holds: assert property (@(posedge clk) disable iff (!rst_n)
+    table_queue_valid |-> lookup_grant == '0 && !meter_frame_grant);
+
 endmodule
 
 bind kgw_eth_ingress kgw_eth_ingress_chk u_eth_ingress_chk (
@@ -122,6 +133,11 @@ bind kgw_eth_ingress kgw_eth_ingress_chk u_eth_ingress_chk (
   .out_room(u_drain.out_ready),
   .paused(tables.paused),
   .pause_request(tables.pause_request),
+  .table_req_valid(tables.req_valid),
+  .table_req_ready(tables.req_ready),
+  .table_req_write(tables.req_write),
+  .table_resp_valid(tables.resp_valid),
+  .table_queue_valid(table_valid),
   .lookup_busy(lookup_busy),
   .meter_busy(meter_busy),
   .lookup_grant(lookup_valid & lookup_ready),
