@@ -89,6 +89,9 @@ module kgw_can_ingress_writer
   cell_t [MAX_CELLS-1:0] handles;
   logic [1:0] write_index;
   logic [1:0] free_index;
+  cell_t write_handle;
+  logic [CELL_WORDS-1:0][31:0] write_data;
+  cell_t free_handle;
   logic alloc_done;
 
   logic start_copy;
@@ -194,17 +197,24 @@ module kgw_can_ingress_writer
   end
 
   // Cell writes and frees go lowest index first
+  // Select with constant indices, so that no read can pass the third cell
   always_comb begin
     write_index = '0;
+    write_handle = handles[0];
+    write_data = record[0+:CELL_WORDS];
     for (int index = MAX_CELLS - 1; index >= 0; index--) begin
       if (write_pending[index]) begin
         write_index = 2'(index);
+        write_handle = handles[index];
+        write_data = record[CELL_WORDS*index+:CELL_WORDS];
       end
     end
     free_index = '0;
+    free_handle = handles[0];
     for (int index = MAX_CELLS - 1; index >= 0; index--) begin
       if (ok_mask[index]) begin
         free_index = 2'(index);
+        free_handle = handles[index];
       end
     end
   end
@@ -213,10 +223,10 @@ module kgw_can_ingress_writer
   assign buffer.alloc_valid = state == WRITER_ALLOC && issued < cells;
   assign buffer.alloc_account = copy_stream ? account_t'(current.stream) : ACCOUNT_LOCAL_FWD_BASE + account_t'(copy_channel);
   assign buffer.write_valid = state == WRITER_ALLOC && write_pending != '0;
-  assign buffer.write_handle = handles[write_index];
-  assign buffer.write_data = record[CELL_WORDS*write_index+:CELL_WORDS];
+  assign buffer.write_handle = write_handle;
+  assign buffer.write_data = write_data;
   assign buffer.free_valid = state == WRITER_FREE && ok_mask != '0;
-  assign buffer.free_handle = handles[free_index];
+  assign buffer.free_handle = free_handle;
   assign buffer.read_valid = 1'b0;
   assign buffer.read_handle = '0;
   assign buffer.link_write_valid = 1'b0;
