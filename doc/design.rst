@@ -228,8 +228,10 @@ Unpacker and CAN egress
 The unpacker reads each container twice. The first pass checks the header
 and every record length, and any fault discards the whole container with one
 reason. The second pass writes one CAN record per destination channel of the
-stream's receive map, with launch time equal to container time plus the
-stream's latency. CAN egress keeps a 32-entry queue per channel sorted by ID
+stream's receive map. Every copy carries one launch time, container time
+plus the stream's latency, converted once in the first pass to the count
+that is never stepped, so a time step leaves the wait of every copy unchanged
+wherever the copy is. CAN egress keeps a 32-entry queue per channel sorted by ID
 in flops. Frames not yet due wait outside it in launch order, a frame with
 the same ID as a queued one goes behind it, and the first eligible entry in
 ID order is offered to the controller within one clock of its launch time.

@@ -113,7 +113,7 @@ A frame shorter than 40 bytes is always discarded, with
 the frame. Nothing else is checked. The addresses, the tags, the EtherTypes, the flags,
 the reserved bytes, the channel field and the reserved bits of a record, and
 the padding are passed over. The first pass takes about one clock per record
-plus the read latency of each cell, and four more clocks for the launch time.
+plus the read latency of each cell, and three more clocks for the launch time.
 
 Second pass: fan-out
 --------------------

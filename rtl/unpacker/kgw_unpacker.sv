@@ -27,6 +27,7 @@ module kgw_unpacker
     UNPACK_LOOKUP,
     UNPACK_LOOKUP_WAIT,
     UNPACK_CHECK,
+    UNPACK_LAUNCH,
     UNPACK_REPORT_STREAM,
     UNPACK_REPORT_PORT,
     UNPACK_RESTART,
@@ -50,14 +51,8 @@ module kgw_unpacker
   map_entry_t map;
   drop_reason_e verdict;
   time_t launch_time;
-  time_t step_sum;
-  time_t step_now;
-  time_t step_used;
-  time_t offer_sum;
-  logic offer_held;
-  flit_t fanout_flit;
-  desc_can_egress_t fanout_desc;
-  desc_can_egress_t stepped_desc;
+  logic launch_done;
+  logic launch_in_range;
   logic flit_accept;
   flit_t flit_in;
 
@@ -86,7 +81,7 @@ module kgw_unpacker
   logic check_done;
   drop_reason_e check_reason;
   logic [10:0] record_bytes_total;
-  time_t container_time;
+  logic [LINEAR_W-1:0] container_time;
   logic emit_done;
   logic record_valid;
   logic record_ready;
@@ -173,12 +168,19 @@ module kgw_unpacker
         UNPACK_CHECK: begin
           if (check_done) begin
             verdict <= check_reason;
+            state <= UNPACK_LAUNCH;
+          end
+        end
+
+        // Range fault only for a container that passed the record checks
+        UNPACK_LAUNCH: begin
+          if (launch_done) begin
+            if (verdict == DROP_NONE && !launch_in_range) verdict <= DROP_LAUNCH_RANGE;
             state <= UNPACK_REPORT_STREAM;
           end
         end
 
         UNPACK_REPORT_STREAM: begin
-          launch_time <= container_time + map.latency - step_sum;
           if (stat_push && stat_push_ready) state <= UNPACK_REPORT_PORT;
         end
 
@@ -367,7 +369,7 @@ module kgw_unpacker
       .free_handle(fanout_free_handle),
       .flit_valid(fabric_out.valid[VC_SCHEDULED]),
       .flit_ready(fabric_out.ready[VC_SCHEDULED]),
-      .flit(fanout_flit),
+      .flit(fabric_out.flit[VC_SCHEDULED]),
       .refused_valid(refused_valid),
       .refused_ready(refused_ready),
       .refused_channel(refused_channel),
@@ -379,41 +381,20 @@ module kgw_unpacker
   assign fabric_out.valid[VC_BEST_EFFORT] = 1'b0;
   assign fabric_out.flit[VC_BEST_EFFORT] = '0;
 
-  // Sum every time step, so a launch time is held less the sum and handed over plus it
-  // A copy then carries each step from the clock its launch time was computed up to and
-  // including the clock of its head flit, as CAN egress does for the frames it holds.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step_sum <= '0;
-    end else if (time_bus.step_valid) begin
-      step_sum <= step_sum + time_bus.step_offset[TIME_W-1:0];
-    end
-  end
-
-  assign step_now = time_bus.step_valid ? step_sum + time_bus.step_offset[TIME_W-1:0] : step_sum;
-
-  // Keep the sum of the first clock of an offer until the flit is taken, so the flit holds still
-  assign step_used = offer_held ? offer_sum : step_now;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      offer_held <= 1'b0;
-    end else begin
-      offer_held <= fabric_out.valid[VC_SCHEDULED] && !fabric_out.ready[VC_SCHEDULED];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    offer_sum <= step_used;
-  end
-
-  always_comb begin
-    fanout_desc = desc_can_egress_t'(fanout_flit.desc);
-    stepped_desc = fanout_desc;
-    stepped_desc.launch_time = fanout_desc.launch_time + step_used;
-    fabric_out.flit[VC_SCHEDULED] = fanout_flit;
-    fabric_out.flit[VC_SCHEDULED].desc = DESC_W'(stepped_desc);
-  end
+  // Launch time in the free-running count, from the time at the start of the first pass
+  kgw_unpacker_launch u_launch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sample(check_start),
+      .linear_ns(time_bus.linear_ns),
+      .monotonic_ns(time_bus.monotonic_ns),
+      .start((state == UNPACK_CHECK) && check_done),
+      .container_time(container_time),
+      .latency(map.latency),
+      .done(launch_done),
+      .in_range(launch_in_range),
+      .launch_time(launch_time)
+  );
 
   // Share the free port, refused copies first unless a container free is already offered
   assign fanout_selected = fanout_free_valid && !container_free_held;
@@ -521,8 +502,8 @@ module kgw_unpacker
   assign csr.req_ready = operational && !csr.resp_valid;
 
   logic unused_time;
-  assign unused_time = ^{time_bus.linear_ns, time_bus.fraction, time_bus.seconds, time_bus.nanos,
-                         time_bus.monotonic_ns, time_bus.step_offset[LINEAR_W-1:TIME_W], stat_count, flit_in.endpoint,
+  assign unused_time = ^{time_bus.fraction, time_bus.seconds, time_bus.nanos, time_bus.step_valid,
+                         time_bus.step_offset, stat_count, flit_in.endpoint,
                          container.reserved, container.sequence_number, container.rx_time};
 
 endmodule

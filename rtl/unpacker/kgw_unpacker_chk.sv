@@ -9,7 +9,7 @@ module kgw_unpacker_chk
     input logic                 init_done,
     input logic [NUM_VCS-1:0]   fabric_in_ready,
     input logic [NUM_VCS-1:0]   fabric_out_valid,
-    input logic [NUM_VCS-1:0]   fabric_out_ready,
+    input logic                 fabric_out_ready,
     input flit_t                fabric_out_flit,
     input logic                 alloc_valid,
     input logic                 alloc_ready,
@@ -53,7 +53,7 @@ module kgw_unpacker_chk
 
   // Held requests stay unchanged
   a_flit_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    fabric_out_valid[VC_SCHEDULED] && !fabric_out_ready[VC_SCHEDULED] |=> fabric_out_valid[VC_SCHEDULED] && $stable(fabric_out_flit));
+    fabric_out_valid[VC_SCHEDULED] && !fabric_out_ready |=> fabric_out_valid[VC_SCHEDULED] && $stable(fabric_out_flit));
   a_alloc_stable: assert property (@(posedge clk) disable iff (!rst_n)
     alloc_valid && !alloc_ready |=> alloc_valid && $stable(alloc_account));
   a_write_stable: assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,7 +91,7 @@ bind kgw_unpacker kgw_unpacker_chk u_chk (
     .init_done(init_done),
     .fabric_in_ready(fabric_in.ready),
     .fabric_out_valid(fabric_out.valid),
-    .fabric_out_ready(fabric_out.ready),
+    .fabric_out_ready(fabric_out.ready[kgw_pkg::VC_SCHEDULED]),
     .fabric_out_flit(fabric_out.flit[VC_SCHEDULED]),
     .alloc_valid(buffer.alloc_valid),
     .alloc_ready(buffer.alloc_ready),

@@ -18,7 +18,7 @@ module kgw_unpacker_walk
     output logic                           check_done,
     output drop_reason_e                   check_reason,
     output logic [10:0]                    record_bytes_total,
-    output time_t                          container_time,
+    output logic [LINEAR_W-1:0]            container_time,
     output logic                           emit_done,
     output logic                           record_valid,
     input  logic                           record_ready,
@@ -127,7 +127,7 @@ module kgw_unpacker_walk
           if (window_valid && (window_index == '0)) begin
             record_bytes_total <= field_bytes;
             count <= header_version_word[31:24];
-            container_time <= swap32(window_high[32+:32]);
+            container_time <= {swap32(window_high[0+:32]), swap32(window_high[32+:32])};
             if (header_version_word[7:0] != CONTAINER_VERSION) begin
               check_reason <= DROP_BAD_VERSION;
               check_done <= 1'b1;

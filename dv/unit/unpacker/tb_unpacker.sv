@@ -6,6 +6,7 @@ module tb;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int ALLOC_LATENCY = 6;
   localparam int READ_LATENCY = 3;
+  localparam longint RANDOM_TIME = 64'sh8000_0000_0000_0000;
 
   typedef enum int {
     CELL_FREE,
@@ -33,6 +34,8 @@ module tb;
     int           stream;
     int           port;
     int           sequence_id;
+    longint unsigned container_time;
+    int           number;
     drop_reason_e verdict;
   } container_t;
 
@@ -124,6 +127,25 @@ module tb;
   int total_copies;
   int total_refused;
 
+  // Time model and the time each container's first pass sampled
+  longint unsigned time_increment;
+  bit step_request;
+  longint step_request_offset;
+  int driven_numbers[$];
+  bit sample_pending;
+  int sample_number;
+  longint unsigned sample_linear[int];
+  time_t sample_monotonic[int];
+  longint unsigned container_time_of[int];
+  int unsigned latency_of[int];
+  bit range_ok_of[int];
+  time_t launch_seen[int][$];
+  bit tail_step_armed;
+  int tail_step_number;
+  int tail_step_delay;
+  longint tail_step_offset;
+  bit tail_step_counting;
+
   // Clock and watchdog
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -198,11 +220,16 @@ module tb;
 
   // Lay out the frame; a frame below 60 bytes is padded
   function automatic container_t build_container(int stream, record_t records[$], int version = 1,
-                                                 int count_delta = 0, int bytes_field = -1, int frame_length = -1);
+                                                 int count_delta = 0, int bytes_field = -1, int frame_length = -1,
+                                                 longint time_offset = RANDOM_TIME);
     container_t container;
     int total = 0;
     int position;
-    longint unsigned time_value = {$urandom, $urandom};
+    longint unsigned time_value;
+    // Place the container between 1 ms behind and 2 ms ahead of the time unless told
+    if (time_offset == RANDOM_TIME) time_offset = longint'($urandom % 3000000) - 1000000;
+    time_value = time_bus.linear_ns + longint'(time_offset);
+    container.container_time = time_value;
     foreach (records[r]) total += records[r].length;
     if (bytes_field < 0) bytes_field = total;
     if (frame_length < 0) frame_length = (40 + total < 60) ? 60 : 40 + total;
@@ -262,8 +289,6 @@ module tb;
     map_t map = maps[container.stream];
     int bytes_field = (byte_at(container, 28) << 8) | byte_at(container, 29);
     int position = 0;
-    int unsigned time_low;
-    for (int k = 0; k < 4; k++) time_low = (time_low << 8) | 32'(byte_at(container, 36 + k));
     if (!map.enable || map.mask == 0) return;
     while (position < bytes_field) begin
       int base = 40 + position;
@@ -287,7 +312,7 @@ module tb;
           copy.desc.header.brs = copy.bytes[1][2];
           copy.desc.header.esi = copy.bytes[1][1];
           copy.desc.header.dlc = copy.bytes[2][7:4];
-          copy.desc.launch_time = time_low + map.latency;
+          copy.desc.launch_time = '0;
           copy.refused = 0;
           for (int p = 0; p < copy.cells; p++) alloc_plan.push_back(planned_copies);
           expected.push_back(copy);
@@ -301,6 +326,13 @@ module tb;
   // Queue a container with its expectations
   task automatic queue_container(container_t container);
     container.verdict = judge(container);
+    container.number = containers_sent;
+    container_time_of[containers_sent] = container.container_time;
+    latency_of[containers_sent] = maps[container.stream].latency;
+    if (container.verdict == DROP_NONE) begin
+      range_ok_of[containers_sent] = launch_in_range(launch_difference(containers_sent, time_bus.linear_ns));
+      if (!range_ok_of[containers_sent]) container.verdict = DROP_LAUNCH_RANGE;
+    end
     if (container.verdict == DROP_NONE) begin
       total_good++;
       plan_copies(containers_sent, container);
@@ -315,6 +347,19 @@ module tb;
     to_send.push_back(container);
   endtask
 
+  // Launch difference from the time a first pass sampled, as the chapter defines it
+  function automatic longint launch_difference(int number, longint unsigned linear);
+    return longint'(container_time_of[number] + 64'(latency_of[number]) - linear);
+  endfunction
+
+  function automatic bit launch_in_range(longint difference);
+    return difference >= -(64'sd1 << 30) && difference <= (64'sd1 << 31) - 1;
+  endfunction
+
+  function automatic time_t expected_launch(int number);
+    return sample_monotonic[number] + time_t'(launch_difference(number, sample_linear[number]));
+  endfunction
+
   // Fabric input driver
   task automatic drive_input();
     forever begin
@@ -328,6 +373,7 @@ module tb;
         wait (to_send.size() != 0 && !in_reset && rst_n && operational);
       end
       container = to_send[0];
+      driven_numbers.push_back(container.number);
       start_generation = generation;
       cells = (container.length + 31) / 32;
       for (int c = 0; c < cells; c++) begin
@@ -463,24 +509,64 @@ module tb;
     end
   end
 
+  // Time base model: both counts advance alike and only the linear time steps
+  always @(posedge clk) begin
+    bit apply_step;
+    longint offset;
+    apply_step = 0;
+    offset = 0;
+
+    // Sample the time of a first pass, which starts in the first clock after the tail without pause_request
+    if (sample_pending && rst_n && !tables.pause_request) begin
+      sample_linear[sample_number] = time_bus.linear_ns;
+      sample_monotonic[sample_number] = time_bus.monotonic_ns;
+      sample_pending = 0;
+      if (range_ok_of.exists(sample_number) &&
+          range_ok_of[sample_number] != launch_in_range(launch_difference(sample_number, time_bus.linear_ns)))
+        fail($sformatf("container %0d: the range verdict changed between queueing and its first pass", sample_number));
+    end
+    if (rst_n && fabric_in.valid[VC_SCHEDULED] && fabric_in.ready[VC_SCHEDULED] && fabric_in.flit[VC_SCHEDULED].tail) begin
+      sample_pending = 1;
+      if (driven_numbers.size() == 0) fail("tail flit of no container driven");
+      else sample_number = driven_numbers.pop_front();
+      if (tail_step_armed && sample_number == tail_step_number) begin
+        tail_step_armed = 0;
+        tail_step_counting = 1;
+      end
+    end
+
+    // Apply a requested step, or one placed a set number of clocks after a tail flit
+    if (tail_step_counting) begin
+      if (tail_step_delay == 0) begin
+        tail_step_counting = 0;
+        apply_step = 1;
+        offset = tail_step_offset;
+      end else begin
+        tail_step_delay--;
+      end
+    end else if (step_request) begin
+      step_request = 0;
+      apply_step = 1;
+      offset = step_request_offset;
+    end
+    time_bus.linear_ns <= time_bus.linear_ns + time_increment + (apply_step ? offset : 0);
+    time_bus.monotonic_ns <= time_bus.monotonic_ns + time_t'(time_increment);
+    time_bus.step_valid <= apply_step;
+    time_bus.step_offset <= apply_step ? offset : 0;
+  end
+
+  task automatic request_step(longint offset);
+    step_request_offset = offset;
+    step_request = 1;
+    while (step_request) @(posedge clk);
+  endtask
+
   // Output collector
   cell_t out_handles[$];
   desc_can_egress_t out_desc;
 
-  // Launch times as CAN egress would hold them: a step shifts every copy whose tail came before it
-  bit step_check;
-  time_t held_launch[int][$];
-  time_t planned_launch[int];
-
   always @(posedge clk) begin
     if (rst_n) begin
-      if (time_bus.step_valid) begin
-        foreach (held_launch[container]) begin
-          foreach (held_launch[container][index]) begin
-            held_launch[container][index] += time_bus.step_offset[31:0];
-          end
-        end
-      end
       fabric_out.ready[VC_BEST_EFFORT] <= 1'b1;
       if (fabric_out.valid[VC_BEST_EFFORT]) fail("flit on the best-effort lane");
       if (fabric_out.valid[VC_SCHEDULED] && fabric_out.ready[VC_SCHEDULED]) begin
@@ -515,15 +601,19 @@ module tb;
     alloc_copy_base++;
     copies_seen++;
     total_copies++;
-    if (step_check) begin
-      desc_can_egress_t unstepped;
-      unstepped = out_desc;
-      unstepped.launch_time = copy.desc.launch_time;
-      if (unstepped !== copy.desc)
-        fail($sformatf("container %0d channel %0d descriptor %h, expected %h", copy.container, copy.channel, out_desc, copy.desc));
-      held_launch[copy.container].push_back(out_desc.launch_time);
-      planned_launch[copy.container] = copy.desc.launch_time;
-    end else if (out_desc !== copy.desc)
+    if (!sample_linear.exists(copy.container)) begin
+      fail($sformatf("container %0d copied before its first pass sampled the time", copy.container));
+    end else begin
+      copy.desc.launch_time = expected_launch(copy.container);
+
+      // A late copy's launch must already be reached by the free-running count
+      if (launch_difference(copy.container, sample_linear[copy.container]) < 0 &&
+          !time_reached(time_bus.monotonic_ns, out_desc.launch_time))
+        fail($sformatf("container %0d: late copy at launch %0d not yet reached at %0d", copy.container,
+                       out_desc.launch_time, time_bus.monotonic_ns));
+    end
+    launch_seen[copy.container].push_back(out_desc.launch_time);
+    if (out_desc !== copy.desc)
       fail($sformatf("container %0d channel %0d descriptor %h, expected %h", copy.container, copy.channel, out_desc, copy.desc));
     if (out_handles.size() != copy.cells)
       fail($sformatf("container %0d copy in %0d cells, expected %0d", copy.container, out_handles.size(), copy.cells));
@@ -620,6 +710,10 @@ module tb;
     stat_expected.delete();
     stat_seen.delete();
     out_handles.delete();
+    sample_pending = 0;
+    driven_numbers.delete();
+    tail_step_armed = 0;
+    tail_step_counting = 0;
     total_good = 0;
     total_bad = 0;
     total_copies = 0;
@@ -722,11 +816,12 @@ module tb;
     stall_read = 0;
     stall_free = 0;
     stall_stat = 0;
-    time_bus.linear_ns = '0;
+    time_increment = 3;
+    time_bus.linear_ns = {$urandom, $urandom};
     time_bus.fraction = '0;
     time_bus.seconds = '0;
     time_bus.nanos = '0;
-    time_bus.monotonic_ns = '0;
+    time_bus.monotonic_ns = $urandom;
     time_bus.step_valid = 1'b0;
     time_bus.step_offset = '0;
     fabric_in.flit <= '0;

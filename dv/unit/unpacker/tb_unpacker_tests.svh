@@ -246,60 +246,130 @@ task automatic test_registers();
   write_map(1, 6'b111111, 1'b0, 7);
   queue_container(random_good(0, 4));
   queue_container(random_good(1, 4));
-  queue_container(random_good(255, 4));
+  queue_container(build_container(255, '{any_record(), any_record()}, .time_offset(-64'sh0_FFFF_FFFF + 400000)));
   run_and_check("registers");
 endtask
 
-// A step during the fan-out of a container shifts all its copies alike
-task automatic step_during_fanout(int copies_before_step, int offset);
+// Launch times of one container must all be the one its first pass sampled
+task automatic check_one_launch(int number, longint unsigned offset_wanted, string label);
+  longint unsigned offset_seen;
+  if (!sample_linear.exists(number)) begin
+    fail($sformatf("%s: container %0d never sampled the time", label, number));
+    return;
+  end
+  offset_seen = sample_linear[number] - 64'(sample_monotonic[number]);
+  if (offset_seen[31:0] !== offset_wanted[31:0])
+    fail($sformatf("%s: container %0d sampled the time at offset %0d, expected %0d", label, number,
+                   int'(offset_seen[31:0]), int'(offset_wanted[31:0])));
+  if (!launch_seen.exists(number) || launch_seen[number].size() == 0) begin
+    fail($sformatf("%s: container %0d has no copy", label, number));
+    return;
+  end
+  foreach (launch_seen[number][index]) begin
+    if (launch_seen[number][index] !== expected_launch(number))
+      fail($sformatf("%s: container %0d copy %0d launches at %0d, expected %0d", label, number, index,
+                     launch_seen[number][index], expected_launch(number)));
+  end
+  $display("[%0d] %s: container %0d, %0d copies launch at %0d", cycle, label, number, launch_seen[number].size(),
+           launch_seen[number][0]);
+endtask
+
+function automatic longint unsigned time_offset_now();
+  return time_bus.linear_ns - 64'(time_bus.monotonic_ns);
+endfunction
+
+// Step the time while a container's copies are being made
+task automatic step_during_fanout(int copies_before_step, longint offset);
   record_t list[$];
   int first_copy;
+  int number;
+  longint unsigned offset_before;
   for (int r = 0; r < CONTAINER_MAX_RECORDS; r++) list.push_back(random_record(0, 0));
   while (expected.size() != 0) @(posedge clk);
   first_copy = copies_seen;
-  queue_container(build_container(9, list));
+  number = containers_sent;
+  offset_before = time_offset_now();
+  queue_container(build_container(9, list, .time_offset(100000)));
   while (copies_seen < first_copy + copies_before_step) @(posedge clk);
-  @(negedge clk);
   $display("[%0d] stepping %0d ns after %0d copies", cycle, offset, copies_seen - first_copy);
-  time_bus.step_offset = 64'(longint'(offset));
-  time_bus.step_valid = 1'b1;
-  @(negedge clk);
-  time_bus.step_valid = 1'b0;
-  time_bus.step_offset = '0;
+  request_step(offset);
+  while (expected.size() != 0) @(posedge clk);
+  check_one_launch(number, offset_before, "step in the fan-out");
+endtask
+
+// Step a set number of clocks after a tail flit, 0 being in the clock the first pass starts
+task automatic step_after_tail(int number, int delay, longint offset);
+  tail_step_number = number;
+  tail_step_delay = delay;
+  tail_step_offset = offset;
+  tail_step_armed = 1;
 endtask
 
 task automatic test_step_fanout();
-  int offsets[$];
-  int expected_shift;
-  int step_number;
+  record_t list[$];
+  int number;
+  longint unsigned offset_before;
   write_map(9, 6'b111111, 1'b1, 250000);
-  stall_out = 0;
-  step_check = 1;
-  offsets = '{5000, -7000};
-  foreach (offsets[index]) begin
-    step_during_fanout(200 + 150 * index, offsets[index]);
-  end
+  step_during_fanout(200, 5000);
+  step_during_fanout(350, -7000);
+  step_during_fanout(700, 64'sd1 << 33);
+
+  // A step in the first pass counts from the next container
+  for (int r = 0; r < CONTAINER_MAX_RECORDS; r++) list.push_back(random_record(0, 0));
+  number = containers_sent;
+  offset_before = time_offset_now();
+  queue_container(build_container(9, list, .time_offset(200000)));
+  queue_container(random_good(9, 3));
+  step_after_tail(number, 1, 3000);
+  run_and_check("step in the first pass");
+  check_one_launch(number, offset_before, "step in the first pass");
+  check_one_launch(number + 1, offset_before + 3000, "container after the step");
+
+  // A step in the clock the first pass starts is part of the time it samples
+  number = containers_sent;
+  offset_before = time_offset_now();
+  queue_container(build_container(9, list, .time_offset(200000)));
+  step_after_tail(number, 0, -2000);
+  run_and_check("step as the first pass starts");
+  check_one_launch(number, offset_before - 2000, "step as the first pass starts");
   run_and_check("step_fanout");
-  if (held_launch.size() != offsets.size()) fail($sformatf("%0d containers held, expected %0d", held_launch.size(), offsets.size()));
-  step_number = 0;
-  foreach (held_launch[container]) begin
-    // Copies stay held in CAN egress, so every later step shifts them as well
-    expected_shift = 0;
-    for (int index = step_number; index < offsets.size(); index++) expected_shift += offsets[index];
-    step_number++;
-    if (held_launch[container][0] !== time_t'(planned_launch[container] + expected_shift))
-      fail($sformatf("container %0d released at %0d, expected %0d plus the steps of %0d", container,
-                     held_launch[container][0], planned_launch[container], expected_shift));
-    foreach (held_launch[container][index]) begin
-      if (held_launch[container][index] !== held_launch[container][0])
-        fail($sformatf("container %0d copy %0d released at %0d, its first copy at %0d", container, index,
-                       held_launch[container][index], held_launch[container][0]));
-    end
-    $display("[%0d] container %0d: %0d copies held at launch %0d, planned %0d", cycle, container,
-             held_launch[container].size(), held_launch[container][0], planned_launch[container]);
-  end
 endtask
 
+// Differences at both ends of the range and beyond, with the time held still
+task automatic test_launch_range();
+  longint differences[$];
+  longint base;
+  int first;
+  write_map(11, 6'b010010, 1'b1, 1000);
+  time_increment = 0;
+  differences = '{(64'sd1 << 31) - 1, 64'sd1 << 31, -(64'sd1 << 30), -(64'sd1 << 30) - 1,
+                  (64'sd1 << 32) + 100, -(64'sd1 << 32) + 100, 64'sd1 << 40, -(64'sd1 << 40),
+                  -5000, 0, 64'sh7FFF_FFFF_FFFF_0000, 64'sh8000_0000_0000_1000};
+  first = containers_sent;
+  foreach (differences[index]) begin
+    base = differences[index] - 1000;
+    queue_container(build_container(11, '{any_record(), any_record()}, .time_offset(base)));
+    $display("[%0d] container %0d: difference %0d, expected reason %0d", cycle, first + index, differences[index],
+             to_send[to_send.size()-1].verdict);
+  end
+  run_and_check("launch range");
+  for (int index = 0; index < differences.size(); index++) begin
+    bit wanted = index == 0 || index == 2 || index == 8 || index == 9;
+    if (range_ok_of[first + index] != wanted)
+      fail($sformatf("container %0d: model range verdict %0d, expected %0d", first + index, range_ok_of[first + index],
+                     wanted));
+    if (wanted) check_one_launch(first + index, time_offset_now(), "in range");
+  end
+
+  // A sum that wraps the 64-bit time
+  request_step(longint'(64'hFFFF_FFFF_FFFF_EC78 - time_bus.linear_ns));
+  @(posedge clk);
+  first = containers_sent;
+  queue_container(build_container(11, '{any_record()}, .time_offset(8000)));
+  run_and_check("time wrap");
+  check_one_launch(first, time_offset_now(), "time wrap");
+  time_increment = 3;
+endtask
 task automatic run_test();
   case (test_name)
     "smoke": test_smoke();
@@ -314,6 +384,7 @@ task automatic run_test();
     "pause_commit": test_pause_commit();
     "registers": test_registers();
     "step_fanout": test_step_fanout();
+    "launch_range": test_launch_range();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
