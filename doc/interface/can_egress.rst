@@ -2,11 +2,14 @@ CAN egress
 ==========
 
 CAN egress (``kgw_can_egress``) takes CAN records from the fabric and hands
-them to the six CAN FD controllers. Records from the unpacker arrive on the
-scheduled virtual channel with a launch time. Local forwards from CAN ingress
-arrive on the best-effort virtual channel with ``local_forward`` set. Each
-channel keeps its frames in an ID-ordered store in flops and offers the
-controller the first eligible frame in ID order.
+them to the six CAN FD controllers at their launch times. Records from the
+unpacker arrive on the scheduled virtual channel with a launch time. Local
+forwards from CAN ingress arrive on the best-effort virtual channel with
+``local_forward`` set. Each channel keeps a queue of 32 entries sorted by ID
+in flops and offers its controller the first eligible entry in ID order.
+Frames that do not fit in the queue wait in the channel's backlog, which is
+kept in the frames' own buffer cells and chained through the link RAM of the
+buffer manager.
 
 Ports
 -----
@@ -36,53 +39,151 @@ Ports
      - Statistics events, all on the channel set
    * - ``time_bus``
      - ``kgw_time_if.sink``
-     - ``linear_ns`` (low 32 bits), ``step_valid`` and ``step_offset``
-       (low 32 bits) are used
+     - Only ``monotonic_ns`` is used
    * - ``fabric_in``
      - ``kgw_fabric_sink_if.consumer``
      - One packet per record, head descriptor ``desc_can_egress_t``
    * - ``buffer``
      - ``kgw_buf_if.client``
-     - Cell reads and frees only
+     - Cell reads, link writes, link reads and frees. The unit allocates and
+       writes no cell
    * - ``can_tx_*``
      - out/in
      - One transmit handover per channel, described below
 
-Queueing
---------
+Launch times
+------------
 
-A packet is taken as one frame when its tail flit is accepted. It carries one
-to three cells, and the record layout in the cells follows the block
-conventions. The descriptor gives the channel, the header and the launch time.
-A local forward gets the value of ``linear_ns`` in the clock it enters the
-queue pipeline as its launch time, so the descriptor's ``launch_time`` is
-ignored for it.
+Every time in this unit is a value of the free-running count
+``time_bus.monotonic_ns``, which the time base advances by the programmed
+increment and never steps. The descriptor's ``launch_time`` of a record from
+the unpacker is already in that count. Times are compared as wrap-safe 32-bit
+differences, so a time *a* has reached *b* when ``a - b`` modulo 2\
+:sup:`32` is below 2\ :sup:`31`.
 
-The ID order compares the 30-bit key ``{base, IDE, extension}``, lowest first.
-For an extended frame (IDE high) the base is ``id[28:18]`` and the extension is
-``id[17:0]``. For a base frame the base is ``id[10:0]`` and the extension is 0,
-and ``id[28:11]`` is not used. A base frame therefore goes ahead of an extended
-frame with the same base ID.
+A frame is taken when its tail flit is accepted. It carries one to three
+cells, and the record in the cells follows the block conventions. In the
+clock the frame enters its channel's pipeline (the intake stage described
+under "Intake"), the unit samples the count as the frame's arrival time and
+decides two things:
 
-A frame is placed behind every held frame with the same key on its channel,
-and its launch time becomes the later of its own and that of the last held
-frame with the same key (compared with ``time_reached``). Frames with one ID
-therefore leave in arrival order whatever their launch times. A frame is
-eligible from the clock after ``linear_ns`` reaches its launch time. It is
-counted late (``STAT_LATE`` and ``LATE_COUNT``) when ``linear_ns`` has already
-reached its own descriptor launch time in the clock it enters the queue
-pipeline. A local forward is never counted late.
+* A local forward takes its arrival time as its launch time, so it is
+  eligible at once. Its descriptor ``launch_time`` is ignored and it is never
+  counted late.
+* Any other frame whose ``launch_time`` has been reached by its arrival time
+  is late. It is counted with ``STAT_LATE`` and ``LATE_COUNT`` and is
+  eligible at once.
 
-Each channel holds at most 64 frames, which is also the upper limit of its
-backlog cap. A frame that would make its channel hold more than
-``BACKLOG_CAP`` frames is dropped with ``DROP_TX_QUEUE_FULL`` and its cells
-are freed. A frame for channel 6 or 7 is dropped with ``DROP_MALFORMED``,
-counted at that index. A frame counts against the cap from the clock it enters
-the store until it leaves the store a few clocks after its "done" status.
+A time step of the time base, forward or backward, changes no launch time and
+no wait, because the count it is compared with is never stepped. The unit
+takes no action in the clock of a step.
 
-The intake takes one frame every two clocks at most, and one frame per
-virtual channel waits while the other is served. The two virtual channels are
-served alternately when both hold a complete frame.
+Queue order
+-----------
+
+The queue order compares the 30-bit key ``{base, IDE, extension}``, lowest
+first. For an extended frame (IDE high) the base is ``id[28:18]`` and the
+extension is ``id[17:0]``. For a base frame the base is ``id[10:0]`` and the
+extension is 0, and ``id[28:11]`` is not used. A base frame therefore goes
+ahead of an extended frame with the same base ID.
+
+A frame entering the queue is placed behind every queued entry with the same
+key. Its launch time becomes the later of its own and that of the last queued
+entry with the same key. Together with the backlog rules below, this keeps
+frames with one key on one channel in arrival order, whatever their launch
+times.
+
+An entry is due from the clock after the count reaches its launch time. It is
+eligible while it is due and is not in the controller.
+
+Backlog
+-------
+
+An arriving frame joins the channel's backlog instead of the queue when the
+queue holds 32 entries or the backlog holds any frame. Otherwise it enters
+the queue.
+
+The backlog is a set of up to eight lists per channel, one per launch time,
+ordered by launch time. A frame in a list keeps its cells, and its first
+cell's link points to its second cell, its second to its third, and its last
+cell's link to the first cell of the next frame of the list. A frame joins a
+list as follows, where *L* is its launch time after the hash rule below:
+
+#. If *L* has been reached and some list's launch time has been reached, the
+   frame goes to the tail of the list with the latest launch time that has
+   been reached, and takes that list's launch time.
+#. Otherwise, if a list has launch time *L*, the frame goes to its tail.
+#. Otherwise, if fewer than eight lists are in use, a new list with launch
+   time *L* is opened.
+#. Otherwise the frame is dropped.
+
+A frame is also dropped when the channel's backlog already holds
+``BACKLOG_LIMIT`` frames. A dropped frame is counted with
+``DROP_TX_QUEUE_FULL`` and its cells are freed. A late frame that is dropped
+is counted late as well.
+
+Each channel keeps a filter of 16 counts indexed by a hash of the key::
+
+   hash = key[3:0] ^ key[7:4] ^ key[11:8] ^ key[15:12] ^ key[19:16]
+          ^ key[23:20] ^ key[27:24] ^ {2'b00, key[29:28]}
+
+The count of a hash is the number of frames with that hash in the backlog.
+Beside it the filter keeps the latest launch time given to a frame of that
+hash that joined the backlog since the count was last zero. A frame that joins the
+backlog while its hash count is not zero takes the later of its launch time
+(after the queue rule above) and that filter launch time. Frames with one key
+therefore never pass each other between queue and backlog, and a hash
+collision only adds delay.
+
+Refill and exchange
+-------------------
+
+The backlog gives up its frames from the list with the earliest launch time,
+from the head of that list. The unit reads the head frame's first cell and
+its links ahead of need, so the frame is ready to enter the queue. Whenever
+the queue holds fewer than 32 entries and the backlog holds a frame, the
+ready head frame enters the queue by the queue rules, with the list's launch
+time as its own, and leaves the backlog.
+
+A frame not yet due must not hold a queue entry that a due frame needs. When
+the queue holds 32 entries and the earliest list's launch time is less than
+4,096 ns ahead of the count (or already reached), one entry is given back to
+the backlog if the channel has fewer than eight lists in use and an entry
+qualifies. A qualifying entry:
+
+* is not due,
+* has a launch time strictly after that of the earliest list,
+* is the last queued entry with its key, and
+* is not offered to or held by the controller.
+
+Of the qualifying entries, the one with the highest key is given back. It
+goes to the head of the list with its launch time, or opens a new list, and
+it counts for the filter of its hash like a joining frame. The head of the
+earliest list then enters the queue in its place. An entry that is due, or
+sits in the controller, is never given back, and an exchange never takes
+back the frame it just placed.
+
+ID order holds among the 32 queued entries only. When more than 32 frames of
+one channel are due at once, the queue offers its lowest key each time the
+controller is free, and backlog frames enter the queue as entries free, in
+launch-time order and, within one launch time, in the order in which they
+joined their list. An entry given back joins its list ahead of the frames
+already in it.
+
+Intake
+------
+
+Each channel serves one operation at a time in a pipeline of four clocks:
+an arriving frame, a refill, an exchange, or the removal of an entry whose
+"done" status was taken. Removal goes first, then the exchange, then the
+refill, then an arriving frame, so a channel takes a new frame at most once
+every four clocks. One shared intake stage takes complete frames from the
+two virtual channels, alternating when both hold one, and hands each frame to
+its channel's pipeline. It waits while that channel is busy, so one busy
+channel can delay frames for the others by a few clocks.
+
+A frame for channel 6 or 7 is dropped with ``DROP_MALFORMED``, counted at
+that index, and its cells are freed.
 
 Transmit handover
 -----------------
@@ -120,25 +221,27 @@ Transmit handover
      - out
      - Asks the controller to abort the frame it holds
 
-When no frame is offered, the header beat of the first eligible frame in ID
-order is driven in the first clock of its eligibility, so it reaches the
-controller within one clock of its launch time. Once ``can_tx_valid`` is high
-the beat is held unchanged until it is taken, even if a lower ID becomes
-eligible meanwhile. The payload words follow, ``ceil(n / 4)`` of them for
-``n`` data bytes (``dlc_to_bytes``). The unit starts reading the frame's cells
-when the header beat is first offered, so the first payload word can come a
-few clocks after the header beat. Later words follow without gaps while
-``can_tx_ready`` stays high and the buffer read port is not taken by other
-channels.
+When no frame is offered or held, the header beat of the first eligible
+entry in ID order is driven in the first clock of its eligibility, so it
+reaches the controller within one clock of its launch time. This holds for a
+frame that came through the backlog as well, when it entered the queue before
+its launch time. Once ``can_tx_valid`` is high the beat is held unchanged
+until it is taken, even if a lower key becomes eligible meanwhile. The
+payload words follow, ``ceil(n / 4)`` of them for ``n`` data bytes
+(``dlc_to_bytes``). The unit starts reading the frame's cells when the header
+beat is first offered, so the first payload word can come a few clocks after
+the header beat. Later words follow without gaps while ``can_tx_ready``
+stays high and the buffer read port is not taken by other channels.
 
 A frame sits in the controller from the clock its header beat is accepted
 until its status is taken. Only one frame per channel is offered or sits at a
-time. The status is taken only in the clocks after the last beat was accepted,
-and only if ``can_tx_status_tag`` equals the frame's tag. On "done" the frame
-leaves the store, its cells are freed and ``STAT_FRAMES_OUT`` is counted. On
-"abort" the frame stays and competes again, and ``STAT_ABORTS`` is counted.
-Every other status is ignored and counted as ``STAT_STALE_STATUS``, including
-a status that arrives while the frame's payload is still being transferred.
+time. The status is taken only in the clocks after the last beat was
+accepted, and only if ``can_tx_status_tag`` equals the frame's tag. On "done"
+the entry leaves the queue, its cells are freed and ``STAT_FRAMES_OUT`` is
+counted. On "abort" the entry stays and competes again, and ``STAT_ABORTS``
+is counted. Every other status is ignored and counted as
+``STAT_STALE_STATUS``, including a status that arrives while the frame's
+payload is still being transferred.
 
 Tags come from a 4-bit counter per channel that is cleared by reset and
 advances at each accepted header beat. Note that a status left over from
@@ -146,18 +249,8 @@ before a reset is taken for a new frame if it arrives after that frame's last
 beat and carries the same tag.
 
 While a frame sits in the controller, ``can_tx_abort_request`` is high from
-the clock after an eligible frame with a lower key is held on the channel
+the clock after an eligible entry with a lower key is queued on the channel
 until the clock after the status is taken.
-
-Time steps
-----------
-
-In the clock of ``step_valid`` the low 32 bits of ``step_offset`` are added to
-the launch time of every frame held by the unit whose tail flit was accepted
-before that clock, so each frame keeps its distance to the time. A frame that
-is already eligible stays eligible. No frame enters a channel store in the
-clock of ``step_valid``, so a frame waiting at the intake in that clock enters
-one clock later with its launch time stepped.
 
 Registers
 ---------
@@ -187,21 +280,38 @@ answered in the clock after it is accepted.
      - 0
      - Late frames of all channels, saturating at 2\ :sup:`32` - 1
    * - 0x008 + c
-     - ``BACKLOG_CAP`` (channel c, 0 to 5)
+     - ``BACKLOG_LIMIT`` (channel c, 0 to 5)
      - RW
-     - 64
-     - Bits 6:0, most frames held for the channel. A write of 0 or above 64
-       is refused with ``resp_error`` and leaves the value unchanged
+     - 96
+     - Bits 7:0, most frames in the channel's backlog. A write with any of
+       bits 31:8 set is refused with ``resp_error`` and leaves the value
+       unchanged. 0 drops every frame that would join the backlog
    * - 0x010 + c
      - ``CHANNEL_STATUS`` (channel c, 0 to 5)
      - RO
      - 0
-     - Bits 6:0 frames held, bits 9:8 handover state (0 idle, 1 header
+     - Bits 5:0 queued entries, bits 9:8 handover state (0 idle, 1 header
        offered, 2 payload, 3 waiting for status), bit 11 abort request,
-       bits 15:12 next tag
+       bits 15:12 next tag, bits 23:16 backlog frames, bits 27:24 lists in
+       use
 
-A write to ``BACKLOG_CAP`` applies to frames that enter the queue pipeline in
-later clocks. Lowering it below the frames already held drops none of them.
+The reset value of ``BACKLOG_LIMIT`` lets a container of 123 records for one
+channel be held whole (32 in the queue, 91 in the backlog). A frame counts
+against the limit from the clock it joins the backlog until the clock it
+enters the queue, and an entry given back counts again. A new limit applies
+to frames that join in later clocks. Lowering it below the frames already in
+the backlog drops none of them. The limit bounds the cells that a channel
+whose bus is held (a babbling node that always wins arbitration) can keep,
+at three cells a frame.
+
+Reset
+-----
+
+A reset clears every queue, list, filter count, tag counter and register.
+Cells held at the reset are not freed by the unit, because the buffer
+manager's init sweep returns every cell to the free list. After the sweep,
+in the first clock that ``operational`` is high, the unit accepts a flit and
+a register request.
 
 Statistics
 ----------
@@ -218,9 +328,9 @@ Statistics
    * - ``STAT_STALE_STATUS``
      - Status ignored
    * - ``STAT_LATE``
-     - Frame queued after its launch time
+     - Frame arrived at or after its launch time
    * - ``DROP_TX_QUEUE_FULL``
-     - Frame over the backlog cap
+     - Frame over ``BACKLOG_LIMIT``, or no list for its launch time
    * - ``DROP_MALFORMED``
      - Frame for channel 6 or 7 (index 6 or 7)
 
@@ -231,10 +341,9 @@ stalled, so a counter that is full when a status arrives loses that event.
 Limits
 ------
 
-* The plan describes a 32-entry ID-ordered queue per channel with a separate
-  launch-ordered pending list and displacement. The unit instead keeps one
-  64-entry ID-ordered store per channel, in which a frame not yet due is
-  simply not eligible. A due frame therefore never waits for room behind
-  frames that are not yet due, and no displacement is needed. The cost is
-  about 64 entries of about 110 flops per channel.
 * A packet with more than three flits keeps only its first three cells.
+* A channel's backlog holds frames of at most eight launch times. A due frame
+  that joins shares the latest list already reached, so the limit applies to
+  launch times still ahead.
+* An exchange needs fewer than eight lists in use. With eight lists in use
+  and a full queue, a due backlog frame waits until an entry frees.
