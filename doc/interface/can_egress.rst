@@ -63,9 +63,8 @@ differences, so a time *a* has reached *b* when ``a - b`` modulo 2\
 
 A frame is taken when its tail flit is accepted. It carries one to three
 cells, and the record in the cells follows the block conventions. In the
-clock the frame enters its channel's pipeline (the intake stage described
-under "Intake"), the unit samples the count as the frame's arrival time and
-decides two things:
+clock that the shared intake stage takes the frame (see "Intake"), the unit
+samples the count as the frame's arrival time and decides two things:
 
 * A local forward takes its arrival time as its launch time, so it is
   eligible at once. Its descriptor ``launch_time`` is ignored and it is never
@@ -122,18 +121,22 @@ A frame is also dropped when the channel's backlog already holds
 ``DROP_TX_QUEUE_FULL`` and its cells are freed. A late frame that is dropped
 is counted late as well.
 
-Each channel keeps a filter of 16 counts indexed by a hash of the key::
+Each channel keeps a filter of 16 entries indexed by a hash of the key::
 
    hash = key[3:0] ^ key[7:4] ^ key[11:8] ^ key[15:12] ^ key[19:16]
           ^ key[23:20] ^ key[27:24] ^ {2'b00, key[29:28]}
 
-The count of a hash is the number of frames with that hash in the backlog.
-Beside it the filter keeps the latest launch time given to a frame of that
-hash that joined the backlog since the count was last zero. A frame that joins the
-backlog while its hash count is not zero takes the later of its launch time
-(after the queue rule above) and that filter launch time. Frames with one key
-therefore never pass each other between queue and backlog, and a hash
-collision only adds delay.
+An entry counts the frames of its hash in the backlog. Since the count was
+last zero, it also keeps the key of the first frame that joined, a mark that
+is set when a frame with another key joins, and the latest time *L* of a
+joining frame. A frame that joins the backlog while the entry of its
+hash has a count above zero, and either the mark is set or the kept key is
+its own, takes the later of its launch time (after the queue rule above) and
+the entry's launch time. An entry given back counts like a joining frame,
+and a frame that leaves the backlog lowers the count. Frames with one key
+therefore never pass each other between queue and backlog. A frame is
+delayed by a frame of another key only when their hashes are equal and the
+mark is set, which happens more often the more keys the backlog holds.
 
 Refill and exchange
 -------------------
@@ -146,8 +149,8 @@ ready head frame enters the queue by the queue rules, with the list's launch
 time as its own, and leaves the backlog.
 
 A frame not yet due must not hold a queue entry that a due frame needs. When
-the queue holds 32 entries and the earliest list's launch time is less than
-4,096 ns ahead of the count (or already reached), one entry is given back to
+the queue holds 32 entries and the earliest list's launch time is at most
+4,096 ns ahead of the count of the previous clock, one entry is given back to
 the backlog if the channel has fewer than eight lists in use and an entry
 qualifies. A qualifying entry:
 
@@ -178,8 +181,11 @@ an arriving frame, a refill, an exchange, or the removal of an entry whose
 "done" status was taken. Removal goes first, then the exchange, then the
 refill, then an arriving frame, so a channel takes a new frame at most once
 every four clocks. One shared intake stage takes complete frames from the
-two virtual channels, alternating when both hold one, and hands each frame to
-its channel's pipeline. It waits while that channel is busy, so one busy
+two virtual channels in the order in which their tail flits were accepted
+(the scheduled one first when both came in one clock), and hands each frame
+to its channel's pipeline. Arrival order in this chapter is that order. On
+an idle channel whose backlog is empty, a frame is in the queue, and
+eligible if due, seven clocks after its tail flit is accepted. It waits while that channel is busy, so one busy
 channel can delay frames for the others by a few clocks.
 
 A frame for channel 6 or 7 is dropped with ``DROP_MALFORMED``, counted at
@@ -347,3 +353,6 @@ Limits
   launch times still ahead.
 * An exchange needs fewer than eight lists in use. With eight lists in use
   and a full queue, a due backlog frame waits until an entry frees.
+* With many keys in the backlog most filter entries carry the mark, so a
+  frame that arrives for an earlier launch than a large waiting container
+  is often delayed to that container's launch time.

@@ -41,12 +41,16 @@ module kgw_can_egress
   localparam int unsigned KIND_QUEUE_FULL = 4;
   localparam int unsigned KIND_BAD_CHANNEL = 5;
   localparam int unsigned PENDING_W = 8;
-  localparam int unsigned FREE_SOURCES = NUM_CAN + 1;
+  localparam int unsigned FREE_SOURCES = 2 * NUM_CAN + 1;
 
   time_t now;
-  time_t step_offset;
-  assign now = time_bus.linear_ns[TIME_W-1:0];
-  assign step_offset = time_bus.step_offset[TIME_W-1:0];
+  time_t now_ahead_q;
+  assign now = time_bus.monotonic_ns;
+
+  // Look ahead for the exchange one clock late, which keeps the adder off the compare
+  always_ff @(posedge clk) begin
+    now_ahead_q <= now + EXCHANGE_LEAD_NS;
+  end
 
   // Init has no sweep
   always_ff @(posedge clk) begin
@@ -59,7 +63,7 @@ module kgw_can_egress
 
   // Registers
   logic [NUM_CAN-1:0] channel_enable_q;
-  logic [NUM_CAN-1:0][HELD_W-1:0] backlog_cap_q;
+  logic [NUM_CAN-1:0][BACKLOG_W-1:0] backlog_limit_q;
   logic [31:0] late_count_q;
 
   // Intake assembly, one frame per virtual channel
@@ -76,6 +80,7 @@ module kgw_can_egress
     // verilator lint_on UNUSEDSIGNAL
     assign flit = fabric_in.flit[vc];
     assign fabric_in.ready[vc] = operational && !assembly_complete_q[vc];
+    assign tail_taken[vc] = fabric_in.valid[vc] && fabric_in.ready[vc] && flit.tail;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -101,8 +106,6 @@ module kgw_can_egress
         end else if (assembly_count_q[vc] != 2'd3) begin
           assembly_cells_q[vc][assembly_count_q[vc]] <= flit.handle;
         end
-      end else if (assembly_complete_q[vc] && time_bus.step_valid) begin
-        assembly_desc_q[vc].launch_time <= assembly_desc_q[vc].launch_time + step_offset;
       end
     end
   end
@@ -114,30 +117,35 @@ module kgw_can_egress
   logic arrival_late_q;
   logic arrival_take;
   logic arrival_load;
-  logic alternate_q;
+  logic best_effort_older_q;
+  logic [NUM_VCS-1:0] tail_taken;
   logic pick_vc;
   // Stream and record length are not needed to queue a frame
   // verilator lint_off UNUSEDSIGNAL
   desc_can_egress_t picked;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign pick_vc = assembly_complete_q[VC_BEST_EFFORT] && (!assembly_complete_q[VC_SCHEDULED] || alternate_q);
+  // Take complete frames in the order of their tails, so frames of one ID from both VCs keep their order
+  assign pick_vc = assembly_complete_q[VC_BEST_EFFORT] && (!assembly_complete_q[VC_SCHEDULED] || best_effort_older_q);
   assign picked = assembly_desc_q[pick_vc];
 
-  // Hold the assembly in the clock of a time step, where only its register adds the step
-  assign arrival_load = (!arrival_valid_q || arrival_take) && (|assembly_complete_q) && !time_bus.step_valid;
+  assign arrival_load = (!arrival_valid_q || arrival_take) && (|assembly_complete_q);
   assign assembly_take = arrival_load ? (NUM_VCS'(1) << pick_vc) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       arrival_valid_q <= 1'b0;
-      alternate_q <= 1'b0;
+      best_effort_older_q <= 1'b0;
     end else begin
       if (arrival_load) begin
         arrival_valid_q <= 1'b1;
-        alternate_q <= !pick_vc;
       end else if (arrival_take) begin
         arrival_valid_q <= 1'b0;
+      end
+      if (tail_taken[VC_BEST_EFFORT] && !tail_taken[VC_SCHEDULED]) begin
+        best_effort_older_q <= !(assembly_complete_q[VC_SCHEDULED] && !assembly_take[VC_SCHEDULED]);
+      end else if (tail_taken[VC_SCHEDULED]) begin
+        best_effort_older_q <= !tail_taken[VC_BEST_EFFORT] && assembly_complete_q[VC_BEST_EFFORT] && !assembly_take[VC_BEST_EFFORT];
       end
     end
   end
@@ -151,30 +159,45 @@ module kgw_can_egress
       arrival_frame_q.cell_count <= assembly_count_q[pick_vc];
       arrival_frame_q.cells <= assembly_cells_q[pick_vc];
       arrival_late_q <= !picked.local_forward && time_reached(now, picked.launch_time);
-    end else if (time_bus.step_valid) begin
-      arrival_frame_q.launch <= arrival_frame_q.launch + step_offset;
     end
   end
 
   // Channels
-  logic [NUM_CAN-1:0] insert_valid;
-  logic [NUM_CAN-1:0] insert_ready;
-  logic [NUM_CAN-1:0][HELD_W-1:0] held_count;
+  logic [NUM_CAN-1:0] arrive_valid;
+  logic [NUM_CAN-1:0] arrive_ready;
+  logic [NUM_CAN-1:0] drop_valid;
+  logic [NUM_CAN-1:0][1:0] drop_count;
+  cell_t [NUM_CAN-1:0][FRAME_CELLS-1:0] drop_cells;
+  logic [NUM_CAN-1:0] drop_ready;
   logic [NUM_CAN-1:0] release_valid;
   logic [NUM_CAN-1:0][1:0] release_count;
   cell_t [NUM_CAN-1:0][FRAME_CELLS-1:0] release_cells;
   logic [NUM_CAN-1:0] release_ready;
-  logic [NUM_CAN-1:0] read_request_valid;
-  cell_t [NUM_CAN-1:0] read_request_handle;
-  logic [NUM_CAN-1:0][1:0] read_request_slot;
-  logic [NUM_CAN-1:0] read_request_accept;
+  logic [NUM_CAN-1:0] payload_request_valid;
+  cell_t [NUM_CAN-1:0] payload_request_handle;
+  logic [NUM_CAN-1:0][1:0] payload_request_slot;
+  logic [NUM_CAN-1:0] header_request_valid;
+  cell_t [NUM_CAN-1:0] header_request_handle;
   logic [NUM_CAN-1:0] read_data_valid;
+  logic [NUM_CAN-1:0] link_request_valid;
+  cell_t [NUM_CAN-1:0] link_request_handle;
+  logic [NUM_CAN-1:0] link_request_accept;
+  logic [NUM_CAN-1:0] link_data_valid;
+  logic [NUM_CAN-1:0] job_valid;
+  cell_t [NUM_CAN-1:0] job_handle;
+  cell_t [NUM_CAN-1:0] job_next;
+  logic [NUM_CAN-1:0] job_ack;
   logic [NUM_CAN-1:0] event_frame_out;
   logic [NUM_CAN-1:0] event_abort;
   logic [NUM_CAN-1:0] event_stale;
+  logic [NUM_CAN-1:0] event_queue_full;
+  logic [NUM_CAN-1:0][QUEUED_W-1:0] queued;
+  logic [NUM_CAN-1:0][BACKLOG_W-1:0] backlog_count;
+  logic [NUM_CAN-1:0][LISTS_W-1:0] lists_used;
   logic [NUM_CAN-1:0][1:0] handover_state;
   logic [NUM_CAN-1:0][TX_TAG_W-1:0] next_tag;
   logic [1:0] read_slot_out;
+  logic [2*NUM_CAN-1:0] read_accept;
 
   for (genvar c = 0; c < NUM_CAN; c++) begin : g_channel
     can_header_t header;
@@ -185,23 +208,38 @@ module kgw_can_egress
       .operational(operational),
       .enable(channel_enable_q[c]),
       .now(now),
-      .step_valid(time_bus.step_valid),
-      .step_offset(step_offset),
-      .insert_valid(insert_valid[c]),
-      .insert_frame(arrival_frame_q),
-      .insert_ready(insert_ready[c]),
-      .held_count(held_count[c]),
+      .now_ahead(now_ahead_q),
+      .limit(backlog_limit_q[c]),
+      .arrive_valid(arrive_valid[c]),
+      .arrive_frame(arrival_frame_q),
+      .arrive_ready(arrive_ready[c]),
+      .drop_valid(drop_valid[c]),
+      .drop_count(drop_count[c]),
+      .drop_cells(drop_cells[c]),
+      .drop_ready(drop_ready[c]),
       .release_valid(release_valid[c]),
       .release_count(release_count[c]),
       .release_cells(release_cells[c]),
       .release_ready(release_ready[c]),
-      .read_request_valid(read_request_valid[c]),
-      .read_request_handle(read_request_handle[c]),
-      .read_request_slot(read_request_slot[c]),
-      .read_request_accept(read_request_accept[c]),
+      .read_request_valid(payload_request_valid[c]),
+      .read_request_handle(payload_request_handle[c]),
+      .read_request_slot(payload_request_slot[c]),
+      .read_request_accept(read_accept[c]),
+      .header_request_valid(header_request_valid[c]),
+      .header_request_handle(header_request_handle[c]),
+      .header_request_accept(read_accept[NUM_CAN+c]),
       .read_data_valid(read_data_valid[c]),
       .read_data_slot(read_slot_out),
       .read_data(buffer.read_resp_data),
+      .link_request_valid(link_request_valid[c]),
+      .link_request_handle(link_request_handle[c]),
+      .link_request_accept(link_request_accept[c]),
+      .link_data_valid(link_data_valid[c]),
+      .link_data(buffer.link_resp_next),
+      .job_valid(job_valid[c]),
+      .job_handle(job_handle[c]),
+      .job_next(job_next[c]),
+      .job_ack(job_ack[c]),
       .tx_valid(can_tx_valid[c]),
       .tx_ready(can_tx_ready[c]),
       .tx_first(can_tx_first[c]),
@@ -216,6 +254,10 @@ module kgw_can_egress
       .event_frame_out(event_frame_out[c]),
       .event_abort(event_abort[c]),
       .event_stale(event_stale[c]),
+      .event_queue_full(event_queue_full[c]),
+      .queued(queued[c]),
+      .backlog_count(backlog_count[c]),
+      .lists_used(lists_used[c]),
       .handover_state(handover_state[c]),
       .next_tag(next_tag[c])
     );
@@ -234,54 +276,61 @@ module kgw_can_egress
   logic [EVENT_SOURCES-1:0] pending_nonzero;
   logic [EVENT_SOURCES-1:0] stat_grant;
   logic [$clog2(EVENT_SOURCES)-1:0] stat_grant_index;
-  logic stat_load;
+  logic stat_issue;
+  logic pick_load;
+  logic pick_valid_q;
+  logic [EVENT_SOURCES-1:0] pick_onehot_q;
+  logic [$clog2(EVENT_SOURCES)-1:0] pick_index_q;
+  logic [EVENT_SOURCES-1:0] pick_request;
+  logic [EVENT_INDEXES-1:0] index_request;
+  logic [EVENT_INDEXES-1:0][2:0] index_kind;
+  // One-hot grant is not needed beside its index
+  // verilator lint_off UNUSEDSIGNAL
+  logic [EVENT_INDEXES-1:0] index_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [$clog2(EVENT_INDEXES)-1:0] index_grant_index;
   logic stat_valid_q;
   stat_event_t stat_data_q;
 
   // Arrival decision
   logic arrival_bad_channel;
-  logic arrival_over_cap;
-  logic arrival_drop;
-  logic drop_valid_q;
-  logic [1:0] drop_count_q;
-  cell_t [FRAME_CELLS-1:0] drop_cells_q;
-  logic drop_release_ready;
-  logic [2:0] drop_kind_index;
-  logic drop_event_room;
-  logic late_event_room;
+  logic bad_valid_q;
+  logic [1:0] bad_count_q;
+  cell_t [FRAME_CELLS-1:0] bad_cells_q;
+  logic bad_release_ready;
+  logic event_room;
 
+  // A channel has at most one frame between here and its drop decision, so one count is kept spare
   assign arrival_bad_channel = arrival_channel_q >= can_ch_t'(NUM_CAN);
-  assign arrival_over_cap = !arrival_bad_channel && (held_count[arrival_channel_q] >= backlog_cap_q[arrival_channel_q]);
-  assign arrival_drop = arrival_bad_channel || arrival_over_cap;
-  assign drop_kind_index = arrival_bad_channel ? 3'(KIND_BAD_CHANNEL) : 3'(KIND_QUEUE_FULL);
-  assign drop_event_room = pending_q[arrival_channel_q][drop_kind_index] != '1;
-  assign late_event_room = !arrival_late_q || (pending_q[arrival_channel_q][KIND_LATE] != '1);
+  assign event_room = arrival_bad_channel ? (pending_q[arrival_channel_q][KIND_BAD_CHANNEL] != '1)
+                      : ((pending_q[arrival_channel_q][KIND_QUEUE_FULL] < PENDING_W'(254))
+                         && (!arrival_late_q || pending_q[arrival_channel_q][KIND_LATE] != '1));
 
   always_comb begin
-    insert_valid = '0;
+    arrive_valid = '0;
     arrival_take = 1'b0;
-    if (arrival_valid_q && operational) begin
-      if (arrival_drop) begin
-        arrival_take = !drop_valid_q && drop_event_room;
-      end else if (late_event_room) begin
-        insert_valid[arrival_channel_q] = 1'b1;
-        arrival_take = insert_ready[arrival_channel_q];
+    if (arrival_valid_q && operational && event_room) begin
+      if (arrival_bad_channel) begin
+        arrival_take = !bad_valid_q;
+      end else begin
+        arrive_valid[arrival_channel_q] = 1'b1;
+        arrival_take = arrive_ready[arrival_channel_q];
       end
     end
   end
 
-  // Dropped frames go straight to the free engine
+  // Frames for a missing channel go straight to the free engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drop_valid_q <= 1'b0;
-    end else if (arrival_take && arrival_drop) begin
-      drop_valid_q <= 1'b1;
-    end else if (drop_release_ready) begin
-      drop_valid_q <= 1'b0;
+      bad_valid_q <= 1'b0;
+    end else if (arrival_take && arrival_bad_channel) begin
+      bad_valid_q <= 1'b1;
+    end else if (bad_release_ready) begin
+      bad_valid_q <= 1'b0;
     end
-    if (arrival_take && arrival_drop) begin
-      drop_count_q <= arrival_frame_q.cell_count;
-      drop_cells_q <= arrival_frame_q.cells;
+    if (arrival_take && arrival_bad_channel) begin
+      bad_count_q <= arrival_frame_q.cell_count;
+      bad_cells_q <= arrival_frame_q.cells;
     end
   end
 
@@ -289,7 +338,7 @@ module kgw_can_egress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       late_count_q <= '0;
-    end else if (arrival_take && !arrival_drop && arrival_late_q && late_count_q != '1) begin
+    end else if (arrival_take && !arrival_bad_channel && arrival_late_q && late_count_q != '1) begin
       late_count_q <= late_count_q + 32'd1;
     end
   end
@@ -298,16 +347,21 @@ module kgw_can_egress
   logic [FREE_SOURCES-1:0] free_request;
   logic [FREE_SOURCES-1:0] free_grant;
   logic [$clog2(FREE_SOURCES)-1:0] free_grant_index;
+  logic [FREE_SOURCES-1:0][1:0] free_source_count;
+  cell_t [FREE_SOURCES-1:0][FRAME_CELLS-1:0] free_source_cells;
   logic free_work_valid_q;
   logic [1:0] free_work_count_q;
   logic [1:0] free_work_index_q;
   cell_t [FRAME_CELLS-1:0] free_work_cells_q;
   logic free_load;
 
-  assign free_request = {drop_valid_q, release_valid};
+  assign free_request = {bad_valid_q, drop_valid, release_valid};
+  assign free_source_count = {bad_count_q, drop_count, release_count};
+  assign free_source_cells = {bad_cells_q, drop_cells, release_cells};
   assign free_load = !free_work_valid_q && (|free_request);
   assign release_ready = free_load ? free_grant[NUM_CAN-1:0] : '0;
-  assign drop_release_ready = free_load && free_grant[NUM_CAN];
+  assign drop_ready = free_load ? free_grant[2*NUM_CAN-1:NUM_CAN] : '0;
+  assign bad_release_ready = free_load && free_grant[2*NUM_CAN];
 
   kgw_rr_arb #(
     .N(FREE_SOURCES)
@@ -325,7 +379,7 @@ module kgw_can_egress
       free_work_valid_q <= 1'b0;
       free_work_index_q <= '0;
     end else if (free_load) begin
-      free_work_valid_q <= (free_grant[NUM_CAN] ? drop_count_q : release_count[free_grant_index]) != 2'd0;
+      free_work_valid_q <= free_source_count[free_grant_index] != 2'd0;
       free_work_index_q <= '0;
     end else if (free_work_valid_q && buffer.free_ready) begin
       if (free_work_index_q + 2'd1 == free_work_count_q) begin
@@ -337,44 +391,69 @@ module kgw_can_egress
 
   always_ff @(posedge clk) begin
     if (free_load) begin
-      free_work_count_q <= free_grant[NUM_CAN] ? drop_count_q : release_count[free_grant_index];
-      free_work_cells_q <= free_grant[NUM_CAN] ? drop_cells_q : release_cells[free_grant_index];
+      free_work_count_q <= free_source_count[free_grant_index];
+      free_work_cells_q <= free_source_cells[free_grant_index];
     end
   end
 
   assign buffer.free_valid = free_work_valid_q;
   assign buffer.free_handle = free_work_cells_q[free_work_index_q];
 
-  // Cell reads with their fixed latency
-  logic [NUM_CAN-1:0] read_grant;
-  logic [$clog2(NUM_CAN)-1:0] read_grant_index;
+  // Cell reads, payload requests first in the index order and held once offered
+  localparam int unsigned READERS = 2 * NUM_CAN;
+  localparam int unsigned READ_INDEX_W = $clog2(READERS);
+  logic [READERS-1:0] read_request;
+  logic header_read;
+  cell_t [READERS-1:0] read_handles;
+  // One-hot grant is not needed beside its index
+  // verilator lint_off UNUSEDSIGNAL
+  logic [READERS-1:0] read_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [$clog2(READERS)-1:0] read_grant_index;
+  logic [$clog2(READERS)-1:0] read_index;
+  logic read_lock_q;
+  logic [$clog2(READERS)-1:0] read_lock_index_q;
   logic [2:0] flight_valid_q;
   logic [2:0][$clog2(NUM_CAN)-1:0] flight_channel_q;
   logic [2:0][1:0] flight_slot_q;
 
+  assign read_request = {header_request_valid, payload_request_valid};
+  assign read_handles = {header_request_handle, payload_request_handle};
+
   kgw_rr_arb #(
-    .N(NUM_CAN)
+    .N(READERS)
   ) u_read_arb (
     .clk(clk),
     .rst_n(rst_n),
-    .req(read_request_valid),
-    .advance(buffer.read_ready),
+    .req(read_request),
+    .advance(buffer.read_valid && buffer.read_ready),
     .grant(read_grant),
     .grant_index(read_grant_index)
   );
 
-  assign buffer.read_valid = |read_request_valid;
-  assign buffer.read_handle = read_request_handle[read_grant_index];
-  assign read_request_accept = buffer.read_ready ? read_grant : '0;
+  assign read_index = read_lock_q ? read_lock_index_q : read_grant_index;
+  assign header_read = read_index >= READ_INDEX_W'(NUM_CAN);
+  assign buffer.read_valid = |read_request;
+  assign buffer.read_handle = read_handles[read_index];
+  always_comb begin
+    read_accept = '0;
+    if (buffer.read_valid && buffer.read_ready) begin
+      read_accept[read_index] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      read_lock_q <= 1'b0;
+      read_lock_index_q <= '0;
       flight_valid_q <= '0;
     end else begin
+      read_lock_q <= buffer.read_valid && !buffer.read_ready;
+      read_lock_index_q <= read_index;
       flight_valid_q <= {flight_valid_q[1:0], buffer.read_valid && buffer.read_ready};
     end
-    flight_channel_q <= {flight_channel_q[1:0], read_grant_index};
-    flight_slot_q <= {flight_slot_q[1:0], read_request_slot[read_grant_index]};
+    flight_channel_q <= {flight_channel_q[1:0], header_read ? 3'(read_index - READ_INDEX_W'(NUM_CAN)) : 3'(read_index)};
+    flight_slot_q <= {flight_slot_q[1:0], header_read ? 2'd3 : payload_request_slot[read_index[2:0]]};
   end
 
   assign read_slot_out = flight_slot_q[2];
@@ -385,17 +464,107 @@ module kgw_can_egress
     end
   end
 
+  // Link reads, held once offered
+  // One-hot grant is not needed beside its index
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_CAN-1:0] link_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [$clog2(NUM_CAN)-1:0] link_grant_index;
+  logic [$clog2(NUM_CAN)-1:0] link_index;
+  logic link_lock_q;
+  logic [$clog2(NUM_CAN)-1:0] link_lock_index_q;
+  logic [2:0] link_flight_valid_q;
+  logic [2:0][$clog2(NUM_CAN)-1:0] link_flight_channel_q;
+
+  kgw_rr_arb #(
+    .N(NUM_CAN)
+  ) u_link_read_arb (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req(link_request_valid),
+    .advance(buffer.link_read_valid && buffer.link_read_ready),
+    .grant(link_grant),
+    .grant_index(link_grant_index)
+  );
+
+  assign link_index = link_lock_q ? link_lock_index_q : link_grant_index;
+  assign buffer.link_read_valid = |link_request_valid;
+  assign buffer.link_read_handle = link_request_handle[link_index];
+  always_comb begin
+    link_request_accept = '0;
+    if (buffer.link_read_valid && buffer.link_read_ready) begin
+      link_request_accept[link_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_lock_q <= 1'b0;
+      link_lock_index_q <= '0;
+      link_flight_valid_q <= '0;
+    end else begin
+      link_lock_q <= buffer.link_read_valid && !buffer.link_read_ready;
+      link_lock_index_q <= link_index;
+      link_flight_valid_q <= {link_flight_valid_q[1:0], buffer.link_read_valid && buffer.link_read_ready};
+    end
+    link_flight_channel_q <= {link_flight_channel_q[1:0], link_index};
+  end
+
+  always_comb begin
+    link_data_valid = '0;
+    if (link_flight_valid_q[2] && buffer.link_resp_valid) begin
+      link_data_valid[link_flight_channel_q[2]] = 1'b1;
+    end
+  end
+
+  // Link writes, held once offered
+  // One-hot grant is not needed beside its index
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_CAN-1:0] job_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [$clog2(NUM_CAN)-1:0] job_grant_index;
+  logic [$clog2(NUM_CAN)-1:0] job_index;
+  logic job_lock_q;
+  logic [$clog2(NUM_CAN)-1:0] job_lock_index_q;
+
+  kgw_rr_arb #(
+    .N(NUM_CAN)
+  ) u_link_write_arb (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req(job_valid),
+    .advance(buffer.link_write_valid && buffer.link_write_ready),
+    .grant(job_grant),
+    .grant_index(job_grant_index)
+  );
+
+  assign job_index = job_lock_q ? job_lock_index_q : job_grant_index;
+  assign buffer.link_write_valid = |job_valid;
+  assign buffer.link_write_handle = job_handle[job_index];
+  assign buffer.link_write_next = job_next[job_index];
+  always_comb begin
+    job_ack = '0;
+    if (buffer.link_write_valid && buffer.link_write_ready) begin
+      job_ack[job_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_lock_q <= 1'b0;
+      job_lock_index_q <= '0;
+    end else begin
+      job_lock_q <= buffer.link_write_valid && !buffer.link_write_ready;
+      job_lock_index_q <= job_index;
+    end
+  end
+
   // Unused buffer operations
   assign buffer.alloc_valid = 1'b0;
   assign buffer.alloc_account = '0;
   assign buffer.write_valid = 1'b0;
   assign buffer.write_handle = '0;
   assign buffer.write_data = '0;
-  assign buffer.link_write_valid = 1'b0;
-  assign buffer.link_write_handle = '0;
-  assign buffer.link_write_next = '0;
-  assign buffer.link_read_valid = 1'b0;
-  assign buffer.link_read_handle = '0;
 
   // Collect events
   always_comb begin
@@ -404,11 +573,12 @@ module kgw_can_egress
       pending_add[c][KIND_FRAME_OUT] = event_frame_out[c];
       pending_add[c][KIND_ABORT] = event_abort[c];
       pending_add[c][KIND_STALE] = event_stale[c];
+      pending_add[c][KIND_QUEUE_FULL] = event_queue_full[c];
     end
-    if (arrival_take && arrival_drop) begin
-      pending_add[arrival_channel_q][drop_kind_index] = 1'b1;
+    if (arrival_take && arrival_bad_channel) begin
+      pending_add[arrival_channel_q][KIND_BAD_CHANNEL] = 1'b1;
     end
-    if (arrival_take && !arrival_drop && arrival_late_q) begin
+    if (arrival_take && !arrival_bad_channel && arrival_late_q) begin
       pending_add[arrival_channel_q][KIND_LATE] = 1'b1;
     end
   end
@@ -421,18 +591,50 @@ module kgw_can_egress
     end
   end
 
-  assign stat_load = (!stat_valid_q || stat.ready) && (|pending_nonzero);
+  // Pick the next event one clock ahead of its issue, so the arbiter is off the count update
+  // Each index takes its lowest pending kind, and the indexes share the output round robin.
+  assign stat_issue = pick_valid_q && (!stat_valid_q || stat.ready);
+  assign pick_load = !pick_valid_q || stat_issue;
+  assign pick_request = pending_nonzero & ~(pick_valid_q ? pick_onehot_q : '0);
+
+  always_comb begin
+    for (int index = 0; index < EVENT_INDEXES; index++) begin
+      index_request[index] = |pick_request[index * EVENT_KINDS +: EVENT_KINDS];
+      index_kind[index] = '0;
+      for (int kind = EVENT_KINDS - 1; kind >= 0; kind--) begin
+        if (pick_request[index * EVENT_KINDS + kind]) begin
+          index_kind[index] = 3'(kind);
+        end
+      end
+    end
+  end
 
   kgw_rr_arb #(
-    .N(EVENT_SOURCES)
+    .N(EVENT_INDEXES)
   ) u_stat_arb (
     .clk(clk),
     .rst_n(rst_n),
-    .req(pending_nonzero),
-    .advance(stat_load),
-    .grant(stat_grant),
-    .grant_index(stat_grant_index)
+    .req(index_request),
+    .advance(pick_load && (|index_request)),
+    .grant(index_grant),
+    .grant_index(index_grant_index)
   );
+
+  assign stat_grant_index = $clog2(EVENT_SOURCES)'(index_grant_index) * $clog2(EVENT_SOURCES)'(EVENT_KINDS)
+                            + $clog2(EVENT_SOURCES)'(index_kind[index_grant_index]);
+  assign stat_grant = (EVENT_SOURCES)'(|index_request) << stat_grant_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_onehot_q <= '0;
+      pick_index_q <= '0;
+    end else if (pick_load) begin
+      pick_valid_q <= |index_request;
+      pick_onehot_q <= stat_grant;
+      pick_index_q <= stat_grant_index;
+    end
+  end
 
   // Saturate rather than wrap if the collector stalls for very long
   always_ff @(posedge clk) begin
@@ -442,7 +644,7 @@ module kgw_can_egress
       for (int index = 0; index < EVENT_INDEXES; index++) begin
         for (int kind = 0; kind < EVENT_KINDS; kind++) begin
           logic take;
-          take = stat_load && stat_grant[index * EVENT_KINDS + kind];
+          take = stat_issue && pick_onehot_q[index * EVENT_KINDS + kind];
           if (pending_add[index][kind] && !take && pending_q[index][kind] != '1) begin
             pending_q[index][kind] <= pending_q[index][kind] + 1'b1;
           end else if (!pending_add[index][kind] && take) begin
@@ -467,15 +669,15 @@ module kgw_can_egress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat_valid_q <= 1'b0;
-    end else if (stat_load) begin
+    end else if (stat_issue) begin
       stat_valid_q <= 1'b1;
     end else if (stat.ready) begin
       stat_valid_q <= 1'b0;
     end
-    if (stat_load) begin
+    if (stat_issue) begin
       stat_data_q.set <= STAT_SET_CHANNEL;
-      stat_data_q.index <= STREAM_W'(stat_grant_index / EVENT_KINDS);
-      stat_data_q.counter <= kind_counter(32'(stat_grant_index % EVENT_KINDS));
+      stat_data_q.index <= STREAM_W'(pick_index_q / EVENT_KINDS);
+      stat_data_q.counter <= kind_counter(32'(pick_index_q % EVENT_KINDS));
     end
   end
 
@@ -488,10 +690,12 @@ module kgw_can_egress
   logic [31:0] csr_resp_rdata_q;
   logic csr_take;
   logic [CSR_ADDR_W-1:0] csr_offset;
+  logic [2:0] csr_channel;
 
   assign csr.req_ready = operational && !csr_resp_valid_q;
   assign csr_take = csr.req_valid && csr.req_ready;
   assign csr_offset = csr.req_addr;
+  assign csr_channel = csr_offset[2:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -500,7 +704,7 @@ module kgw_can_egress
       csr_resp_rdata_q <= '0;
       channel_enable_q <= '1;
       for (int c = 0; c < NUM_CAN; c++) begin
-        backlog_cap_q[c] <= BACKLOG_CAP_RESET;
+        backlog_limit_q[c] <= BACKLOG_LIMIT_RESET;
       end
     end else begin
       csr_resp_valid_q <= csr_take;
@@ -515,18 +719,19 @@ module kgw_can_egress
         end else if (csr_offset == REG_LATE_COUNT) begin
           csr_resp_rdata_q <= late_count_q;
           csr_resp_error_q <= csr.req_write;
-        end else if (csr_offset >= REG_BACKLOG_CAP_BASE && csr_offset < REG_BACKLOG_CAP_BASE + CSR_ADDR_W'(NUM_CAN)) begin
-          csr_resp_rdata_q <= 32'(backlog_cap_q[csr_offset[2:0]]);
+        end else if (csr_offset >= REG_BACKLOG_LIMIT_BASE && csr_offset < REG_BACKLOG_LIMIT_BASE + CSR_ADDR_W'(NUM_CAN)) begin
+          csr_resp_rdata_q <= 32'(backlog_limit_q[csr_channel]);
           if (csr.req_write) begin
-            if (csr.req_wdata == '0 || csr.req_wdata > 32'(STORE_DEPTH)) begin
+            if (csr.req_wdata[31:BACKLOG_W] != '0) begin
               csr_resp_error_q <= 1'b1;
             end else begin
-              backlog_cap_q[csr_offset[2:0]] <= csr.req_wdata[HELD_W-1:0];
+              backlog_limit_q[csr_channel] <= csr.req_wdata[BACKLOG_W-1:0];
             end
           end
         end else if (csr_offset >= REG_CHANNEL_STATUS_BASE && csr_offset < REG_CHANNEL_STATUS_BASE + CSR_ADDR_W'(NUM_CAN)) begin
-          csr_resp_rdata_q <= {16'd0, next_tag[csr_offset[2:0]], can_tx_abort_request[csr_offset[2:0]], 1'b0,
-                               handover_state[csr_offset[2:0]], 1'b0, held_count[csr_offset[2:0]]};
+          csr_resp_rdata_q <= {4'd0, lists_used[csr_channel], backlog_count[csr_channel], next_tag[csr_channel],
+                               can_tx_abort_request[csr_channel], 1'b0, handover_state[csr_channel], 2'd0,
+                               queued[csr_channel]};
           csr_resp_error_q <= csr.req_write;
         end else begin
           csr_resp_error_q <= 1'b1;

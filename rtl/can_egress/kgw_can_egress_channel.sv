@@ -1,4 +1,4 @@
-// CAN egress channel queue and handover
+// CAN egress channel
 
 module kgw_can_egress_channel
   import kgw_pkg::*;
@@ -9,13 +9,17 @@ module kgw_can_egress_channel
   input  logic                     operational,
   input  logic                     enable,
   input  time_t                    now,
-  input  logic                     step_valid,
-  input  time_t                    step_offset,
+  input  time_t                    now_ahead,
+  input  logic [BACKLOG_W-1:0]     limit,
 
-  input  logic                     insert_valid,
-  input  frame_t                   insert_frame,
-  output logic                     insert_ready,
-  output logic [HELD_W-1:0]        held_count,
+  input  logic                     arrive_valid,
+  input  frame_t                   arrive_frame,
+  output logic                     arrive_ready,
+
+  output logic                     drop_valid,
+  output logic [1:0]               drop_count,
+  output cell_t [FRAME_CELLS-1:0]  drop_cells,
+  input  logic                     drop_ready,
 
   output logic                     release_valid,
   output logic [1:0]               release_count,
@@ -26,9 +30,23 @@ module kgw_can_egress_channel
   output cell_t                    read_request_handle,
   output logic [1:0]               read_request_slot,
   input  logic                     read_request_accept,
+  output logic                     header_request_valid,
+  output cell_t                    header_request_handle,
+  input  logic                     header_request_accept,
   input  logic                     read_data_valid,
   input  logic [1:0]               read_data_slot,
   input  logic [CELL_BITS-1:0]     read_data,
+
+  output logic                     link_request_valid,
+  output cell_t                    link_request_handle,
+  input  logic                     link_request_accept,
+  input  logic                     link_data_valid,
+  input  cell_t                    link_data,
+
+  output logic                     job_valid,
+  output cell_t                    job_handle,
+  output cell_t                    job_next,
+  input  logic                     job_ack,
 
   output logic                     tx_valid,
   input  logic                     tx_ready,
@@ -45,400 +63,262 @@ module kgw_can_egress_channel
   output logic                     event_frame_out,
   output logic                     event_abort,
   output logic                     event_stale,
+  output logic                     event_queue_full,
+  output logic [QUEUED_W-1:0]      queued,
+  output logic [BACKLOG_W-1:0]     backlog_count,
+  output logic [LISTS_W-1:0]       lists_used,
   output logic [1:0]               handover_state,
   output logic [TX_TAG_W-1:0]      next_tag
 );
 
-  localparam int unsigned INDEX_W = $clog2(STORE_DEPTH);
+  localparam logic [1:0] HEADER_SLOT = 2'd3;
 
-  typedef enum logic [1:0] {
-    HAND_IDLE    = 2'd0,
-    HAND_OFFER   = 2'd1,
-    HAND_PAYLOAD = 2'd2,
-    HAND_WAIT    = 2'd3
-  } hand_state_e;
+  // Operation pipeline
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
+  op_e s1_op_q;
+  op_e s2_op_q;
+  op_e s3_op_q;
+  op_e s4_op_q;
+  frame_t s1_frame_q;
+  frame_t s2_frame_q;
+  frame_t s3_frame_q;
+  frame_t s4_frame_q;
+  logic s4_to_backlog_q;
+  logic s4_due_q;
+  logic applied_last_q;
 
-  entry_t [STORE_DEPTH-1:0] store_q;
-  entry_t [STORE_DEPTH-1:0] store_updated;
-  entry_t [STORE_DEPTH-1:0] store_next;
-  logic [STORE_DEPTH-1:0][KEY_W-1:0] keys;
-  logic [HELD_W-1:0] held_q;
-
-  logic [STORE_DEPTH-1:0] eligible;
-  logic [STORE_DEPTH-1:0] below_chosen;
-  logic [STORE_DEPTH-1:0] below_retired;
-  logic select_found;
-  logic [INDEX_W-1:0] select_index;
-  logic retired_found;
-  logic [INDEX_W-1:0] retired_index;
-
-  logic [KEY_W-1:0] insert_key;
-  logic [STORE_DEPTH-1:0] at_or_below;
-  logic [STORE_DEPTH-1:0] previous_select;
-  logic [STORE_DEPTH-1:0] launch_later;
-  logic previous_later;
-  time_t previous_launch;
+  // Queue and backlog links
   time_t merged_launch;
-
-  logic stage_valid_q;
-  logic [STORE_DEPTH-1:0] stage_mask_q;
-  frame_t stage_frame_q;
-  entry_t stage_entry;
-
-  hand_state_e state_q;
-  can_header_t chosen_header_q;
-  cell_t [FRAME_CELLS-1:0] chosen_cells_q;
-  logic [KEY_W-1:0] chosen_key_q;
-  logic [4:0] beats_q;
-  logic [4:0] beat_q;
-  logic [1:0] reads_needed_q;
-  logic [1:0] reads_issued_q;
-  logic [FRAME_CELLS-1:0] arrived_q;
-  logic [FRAME_CELLS-1:0][CELL_BITS-1:0] payload_q;
-  logic [TX_TAG_W-1:0] tag_counter_q;
-  logic [TX_TAG_W-1:0] sitting_tag_q;
-  logic abort_request_q;
-
-  logic release_valid_q;
-  logic [1:0] release_count_q;
-  cell_t [FRAME_CELLS-1:0] release_cells_q;
-
-  logic remove_wanted;
+  logic remove_pending;
   logic remove_go;
-  logic choose_now;
-  logic header_taken;
-  logic status_match;
-  logic status_done_now;
-  logic status_abort_now;
-  logic [4:0] word_index;
-  logic [4:0] select_beats;
-  logic abort_condition;
+  time_t earliest_launch;
+  logic earliest_soon;
+  logic victim_found;
+  frame_t victim_frame;
+  logic filter_hit;
+  time_t filter_launch;
+  logic join_accept;
+  logic ready_valid;
+  frame_t ready_frame;
+  logic job_busy;
 
-  // Derive keys and eligibility
-  always_comb begin
-    for (int i = 0; i < STORE_DEPTH; i++) begin
-      keys[i] = id_key(store_q[i].frame.header.id, store_q[i].frame.header.ide);
-      eligible[i] = store_q[i].valid && store_q[i].due && !store_q[i].retired && !store_q[i].chosen;
-    end
-  end
+  logic idle_all;
+  logic stall;
+  logic pipe_free;
+  logic refill_wanted;
+  logic giveback_wanted;
+  logic giveback_go;
+  logic refill_go;
+  logic arrive_go;
+  logic apply;
+  logic apply_queue;
+  logic apply_join;
+  logic apply_giveback;
+  logic apply_pop;
+  logic apply_drop;
+  logic to_backlog;
+  logic use_filter;
+  logic final_due;
+  time_t final_launch;
 
-  // Find the first eligible and the first retired entry
-  always_comb begin
-    select_found = 1'b0;
-    select_index = '0;
-    retired_found = 1'b0;
-    retired_index = '0;
-    for (int i = STORE_DEPTH - 1; i >= 0; i--) begin
-      if (eligible[i]) begin
-        select_found = 1'b1;
-        select_index = INDEX_W'(i);
-      end
-      if (store_q[i].valid && store_q[i].retired) begin
-        retired_found = 1'b1;
-        retired_index = INDEX_W'(i);
-      end
-    end
-  end
+  // Choose the next operation
+  assign idle_all = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+  assign stall = s4_valid_q && s4_to_backlog_q && (job_busy || drop_valid);
+  assign pipe_free = !s1_valid_q && !s2_valid_q && !s3_valid_q && !stall;
+  assign refill_wanted = ready_valid && (queued != QUEUED_W'(QUEUE_DEPTH));
+  assign giveback_wanted = ready_valid && (queued == QUEUED_W'(QUEUE_DEPTH)) && earliest_soon
+                           && (lists_used != LISTS_W'(LIST_COUNT)) && victim_found;
 
-  // Mark entries ahead of the chosen and the retired entry
-  // The chosen mark is a reduction over the entries up to each one rather than a running OR,
-  // which keeps it off a 64-gate chain.
-  always_comb begin
-    logic seen_retired;
-    logic [STORE_DEPTH-1:0] chosen_flags;
-    seen_retired = 1'b0;
-    for (int i = 0; i < STORE_DEPTH; i++) begin
-      chosen_flags[i] = store_q[i].valid && store_q[i].chosen;
-    end
-    for (int i = 0; i < STORE_DEPTH; i++) begin
-      seen_retired = seen_retired || (INDEX_W'(i) == retired_index);
-      below_chosen[i] = !(|(chosen_flags & (((STORE_DEPTH)'(2) << i) - 1'b1)));
-      below_retired[i] = !seen_retired;
-    end
-  end
+  assign remove_go = operational && remove_pending && idle_all;
+  assign giveback_go = operational && !remove_pending && idle_all && !applied_last_q && giveback_wanted;
+  assign refill_go = operational && !remove_pending && idle_all && refill_wanted;
+  assign arrive_ready = operational && pipe_free && !remove_pending && !refill_wanted && !giveback_wanted;
+  assign arrive_go = arrive_valid && arrive_ready;
 
-  // Locate the insert position and the last entry with the same key
-  // Every held launch time is compared with the new one in parallel with the key compare, so
-  // only a one-hot select follows the compares.
-  always_comb begin
-    insert_key = id_key(insert_frame.header.id, insert_frame.header.ide);
-    for (int i = 0; i < STORE_DEPTH; i++) begin
-      at_or_below[i] = store_q[i].valid && (keys[i] <= insert_key);
-      launch_later[i] = !time_reached(insert_frame.launch, store_q[i].frame.launch);
-    end
-    previous_later = 1'b0;
-    previous_launch = '0;
-    for (int i = 0; i < STORE_DEPTH; i++) begin
-      previous_select[i] = at_or_below[i] && (i == STORE_DEPTH - 1 || !at_or_below[(i + 1) % STORE_DEPTH])
-                           && keys[i] == insert_key;
-      previous_later = previous_later || (previous_select[i] && launch_later[i]);
-      previous_launch = previous_launch | ({TIME_W{previous_select[i]}} & store_q[i].frame.launch);
-    end
-    merged_launch = previous_later ? previous_launch : insert_frame.launch;
-  end
-
-  // Let removals go first so a retired entry cannot be starved by inserts
-  assign remove_wanted = retired_found && !release_valid_q;
-  assign remove_go = remove_wanted && !stage_valid_q;
-  // Refuse an insert in the clock of a time step, which keeps the step adder off the
-  // insert path. The arrival stage applies the step to the waiting frame.
-  assign insert_ready = !stage_valid_q && !remove_wanted && !step_valid;
-  assign held_count = held_q;
-
-  // Hold the insert position for one clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      applied_last_q <= 1'b0;
     end else begin
-      stage_valid_q <= insert_valid && insert_ready;
-    end
-    if (insert_valid && insert_ready) begin
-      stage_mask_q <= at_or_below;
-      stage_frame_q <= insert_frame;
-      stage_frame_q.launch <= merged_launch;
-    end else if (step_valid) begin
-      stage_frame_q.launch <= stage_frame_q.launch + step_offset;
+      s1_valid_q <= giveback_go || refill_go || arrive_go;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      if (s3_valid_q) begin
+        s4_valid_q <= 1'b1;
+      end else if (!stall) begin
+        s4_valid_q <= 1'b0;
+      end
+      applied_last_q <= apply;
     end
   end
 
-  // Build the entry being inserted
-  always_comb begin
-    stage_entry.valid = 1'b1;
-    stage_entry.chosen = 1'b0;
-    stage_entry.retired = 1'b0;
-    stage_entry.frame = stage_frame_q;
-    if (step_valid) begin
-      stage_entry.frame.launch = stage_frame_q.launch + step_offset;
-    end
-    stage_entry.due = time_reached(now, stage_entry.frame.launch);
-  end
-
-  // Handover decisions
-  assign choose_now = (state_q == HAND_IDLE) && operational && enable && select_found;
-  assign header_taken = tx_valid && tx_ready && tx_first;
-  assign status_match = (state_q == HAND_WAIT) && (tx_status_tag == sitting_tag_q);
-  assign status_done_now = operational && tx_status_valid && status_match && tx_status_done;
-  assign status_abort_now = operational && tx_status_valid && status_match && !tx_status_done;
-  assign select_beats = payload_beats(store_q[select_index].frame.header.dlc, store_q[select_index].frame.header.fdf);
-
-  // Apply flag updates and the time step in place
-  always_comb begin
-    store_updated = store_q;
-    for (int i = 0; i < STORE_DEPTH; i++) begin
-      if (step_valid) begin
-        store_updated[i].frame.launch = store_q[i].frame.launch + step_offset;
-      end
-      store_updated[i].due = store_q[i].valid && time_reached(now, store_updated[i].frame.launch);
-      if (store_q[i].chosen && status_done_now) begin
-        store_updated[i].chosen = 1'b0;
-        store_updated[i].retired = 1'b1;
-      end
-      if (store_q[i].chosen && status_abort_now) begin
-        store_updated[i].chosen = 1'b0;
-      end
-    end
-    if (choose_now) begin
-      store_updated[select_index].chosen = 1'b1;
-    end
-  end
-
-  // Shift for an insert or a removal
-  always_comb begin
-    store_next = store_updated;
-    if (stage_valid_q) begin
-      for (int i = 0; i < STORE_DEPTH; i++) begin
-        if (stage_mask_q[i]) begin
-          store_next[i] = store_updated[i];
-        end else if (i == 0 || stage_mask_q[(i + STORE_DEPTH - 1) % STORE_DEPTH]) begin
-          store_next[i] = stage_entry;
-        end else begin
-          store_next[i] = store_updated[(i + STORE_DEPTH - 1) % STORE_DEPTH];
-        end
-      end
-    end else if (remove_go) begin
-      for (int i = 0; i < STORE_DEPTH; i++) begin
-        if (below_retired[i]) begin
-          store_next[i] = store_updated[i];
-        end else if (i == STORE_DEPTH - 1) begin
-          store_next[i] = store_updated[i];
-          store_next[i].valid = 1'b0;
-        end else begin
-          store_next[i] = store_updated[i + 1];
-        end
-      end
-    end
-  end
-
-  // Store and occupancy
+  // Carry the frame down the pipeline
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < STORE_DEPTH; i++) begin
-        store_q[i].valid <= 1'b0;
-        store_q[i].due <= 1'b0;
-        store_q[i].chosen <= 1'b0;
-        store_q[i].retired <= 1'b0;
-      end
-      held_q <= '0;
+    if (giveback_go) begin
+      s1_op_q <= OP_GIVEBACK;
+      s1_frame_q <= victim_frame;
+    end else if (refill_go) begin
+      s1_op_q <= OP_REFILL;
+      s1_frame_q <= ready_frame;
     end else begin
-      store_q <= store_next;
-      held_q <= held_q + HELD_W'(stage_valid_q) - HELD_W'(remove_go);
+      s1_op_q <= OP_ARRIVE;
+      s1_frame_q <= arrive_frame;
+    end
+    s2_op_q <= s1_op_q;
+    s2_frame_q <= s1_frame_q;
+    s3_op_q <= s2_op_q;
+    s3_frame_q <= s2_frame_q;
+    if (s2_op_q != OP_GIVEBACK) begin
+      s3_frame_q.launch <= merged_launch;
+    end
+    if (s3_valid_q) begin
+      s4_op_q <= s3_op_q;
+      s4_frame_q <= s3_frame_q;
+      s4_frame_q.launch <= final_launch;
+      s4_to_backlog_q <= to_backlog;
+      s4_due_q <= final_due;
     end
   end
 
-  // Hand the removed frame's cells back
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_valid_q <= 1'b0;
-    end else if (remove_go) begin
-      release_valid_q <= 1'b1;
-    end else if (release_ready) begin
-      release_valid_q <= 1'b0;
-    end
-    if (remove_go) begin
-      release_count_q <= store_q[retired_index].frame.cell_count;
-      release_cells_q <= store_q[retired_index].frame.cells;
-    end
-  end
-
-  assign release_valid = release_valid_q;
-  assign release_count = release_count_q;
-  assign release_cells = release_cells_q;
-
-  // Handover state
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_q <= HAND_IDLE;
-      tag_counter_q <= '0;
-      sitting_tag_q <= '0;
-      beat_q <= '0;
-      reads_issued_q <= '0;
-      reads_needed_q <= '0;
-      arrived_q <= '0;
-    end else begin
-      unique case (state_q)
-        HAND_IDLE: begin
-          if (choose_now) begin
-            beat_q <= '0;
-            reads_issued_q <= '0;
-            reads_needed_q <= (select_beats == 5'd0) ? 2'd0 : 2'(((7'(select_beats) + 7'd2) >> 3) + 7'd1);
-            arrived_q <= '0;
-            if (tx_ready) begin
-              state_q <= (select_beats == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
-            end else begin
-              state_q <= HAND_OFFER;
-            end
-          end
-        end
-        HAND_OFFER: begin
-          if (tx_ready) begin
-            state_q <= (beats_q == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
-          end
-        end
-        HAND_PAYLOAD: begin
-          if (tx_valid && tx_ready) begin
-            if (tx_last) begin
-              state_q <= HAND_WAIT;
-            end else begin
-              beat_q <= beat_q + 5'd1;
-            end
-          end
-        end
-        HAND_WAIT: begin
-          if (status_done_now || status_abort_now) begin
-            state_q <= HAND_IDLE;
-          end
-        end
-        default: state_q <= HAND_IDLE;
-      endcase
-      if (header_taken) begin
-        sitting_tag_q <= tag_counter_q;
-        tag_counter_q <= tag_counter_q + 1'b1;
-      end
-      if (read_request_valid && read_request_accept) begin
-        reads_issued_q <= reads_issued_q + 2'd1;
-      end
-      if (read_data_valid) begin
-        arrived_q[read_data_slot] <= 1'b1;
-      end
-    end
-  end
-
-  // Capture the chosen frame
-  always_ff @(posedge clk) begin
-    if (choose_now) begin
-      chosen_header_q <= store_q[select_index].frame.header;
-      chosen_cells_q <= store_q[select_index].frame.cells;
-      chosen_key_q <= keys[select_index];
-      beats_q <= select_beats;
-    end
-    if (read_data_valid) begin
-      payload_q[read_data_slot] <= read_data;
-    end
-  end
-
-  // Prefetch the payload cells once a frame is chosen
-  assign read_request_valid = (state_q != HAND_IDLE) && (reads_issued_q < reads_needed_q);
-  assign read_request_handle = chosen_cells_q[reads_issued_q];
-  assign read_request_slot = reads_issued_q;
-
-  // Drive the controller
-  assign word_index = beat_q + 5'd3;
+  // Route an arriving frame and apply the filter's launch
   always_comb begin
-    tx_valid = 1'b0;
-    tx_first = 1'b0;
-    tx_last = 1'b0;
-    tx_data = '0;
-    tx_header = chosen_header_q;
-    tx_tag = tag_counter_q;
-    unique case (state_q)
-      HAND_IDLE: begin
-        tx_valid = choose_now;
-        tx_first = 1'b1;
-        tx_last = select_beats == 5'd0;
-        tx_header = store_q[select_index].frame.header;
-      end
-      HAND_OFFER: begin
-        tx_valid = 1'b1;
-        tx_first = 1'b1;
-        tx_last = beats_q == 5'd0;
-      end
-      HAND_PAYLOAD: begin
-        tx_valid = arrived_q[word_index[4:3]];
-        tx_last = (beat_q + 5'd1) == beats_q;
-        tx_data = payload_q[word_index[4:3]][32*word_index[2:0] +: 32];
-        tx_tag = sitting_tag_q;
-      end
-      default: begin
-        tx_tag = sitting_tag_q;
-      end
+    unique case (s3_op_q)
+      OP_REFILL: to_backlog = 1'b0;
+      OP_GIVEBACK: to_backlog = 1'b1;
+      default: to_backlog = (queued == QUEUED_W'(QUEUE_DEPTH)) || (backlog_count != '0);
     endcase
+    use_filter = s3_op_q == OP_ARRIVE && to_backlog && filter_hit;
+    final_launch = s3_frame_q.launch;
+    if (use_filter && !time_reached(s3_frame_q.launch, filter_launch)) begin
+      final_launch = filter_launch;
+    end
+    final_due = time_reached(now, s3_frame_q.launch) && (!use_filter || time_reached(now, filter_launch));
   end
 
-  // Request an abort while a lower ID waits behind the sitting frame
-  always_comb begin
-    abort_condition = 1'b0;
-    for (int i = 0; i < STORE_DEPTH; i++) begin
-      if (eligible[i] && below_chosen[i] && keys[i] != chosen_key_q) begin
-        abort_condition = 1'b1;
-      end
-    end
-  end
+  // Apply the operation
+  assign apply = s4_valid_q && !stall;
+  assign apply_queue = apply && !s4_to_backlog_q;
+  assign apply_pop = apply && s4_op_q == OP_REFILL;
+  assign apply_giveback = apply && s4_op_q == OP_GIVEBACK;
+  assign apply_join = apply && s4_op_q == OP_ARRIVE && s4_to_backlog_q;
+  assign apply_drop = apply_join && !join_accept;
+
+  kgw_can_egress_queue u_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .operational(operational),
+    .enable(enable),
+    .now(now),
+    .probe_valid(s1_valid_q && s1_op_q != OP_GIVEBACK),
+    .probe_key(id_key(s1_frame_q.header.id, s1_frame_q.header.ide)),
+    .probe_launch(s2_frame_q.launch),
+    .probe_merged_launch(merged_launch),
+    .insert_valid(apply_queue),
+    .insert_frame(s4_frame_q),
+    .queued(queued),
+    .remove_pending(remove_pending),
+    .remove_go(remove_go),
+    .release_valid(release_valid),
+    .release_count(release_count),
+    .release_cells(release_cells),
+    .release_ready(release_ready),
+    .earliest_launch(earliest_launch),
+    .victim_found(victim_found),
+    .victim_frame(victim_frame),
+    .victim_take(giveback_go),
+    .read_request_valid(read_request_valid),
+    .read_request_handle(read_request_handle),
+    .read_request_slot(read_request_slot),
+    .read_request_accept(read_request_accept),
+    .read_data_valid(read_data_valid && read_data_slot != HEADER_SLOT),
+    .read_data_slot(read_data_slot),
+    .read_data(read_data),
+    .tx_valid(tx_valid),
+    .tx_ready(tx_ready),
+    .tx_first(tx_first),
+    .tx_last(tx_last),
+    .tx_data(tx_data),
+    .tx_header(tx_header),
+    .tx_tag(tx_tag),
+    .tx_status_valid(tx_status_valid),
+    .tx_status_tag(tx_status_tag),
+    .tx_status_done(tx_status_done),
+    .tx_abort_request(tx_abort_request),
+    .event_frame_out(event_frame_out),
+    .event_abort(event_abort),
+    .event_stale(event_stale),
+    .handover_state(handover_state),
+    .next_tag(next_tag)
+  );
+
+  kgw_can_egress_backlog u_backlog (
+    .clk(clk),
+    .rst_n(rst_n),
+    .now(now),
+    .now_ahead(now_ahead),
+    .limit(limit),
+    .probe_valid(s1_valid_q),
+    .probe_key(id_key(s1_frame_q.header.id, s1_frame_q.header.ide)),
+    .filter_hit(filter_hit),
+    .filter_launch(filter_launch),
+    .join_valid(apply_join),
+    .join_frame(s4_frame_q),
+    .join_due(s4_due_q),
+    .join_accept(join_accept),
+    .giveback_valid(apply_giveback),
+    .giveback_frame(s4_frame_q),
+    .pop_valid(apply_pop),
+    .backlog_count(backlog_count),
+    .lists_used(lists_used),
+    .earliest_soon(earliest_soon),
+    .earliest_launch(earliest_launch),
+    .ready_valid(ready_valid),
+    .ready_frame(ready_frame),
+    .job_busy(job_busy),
+    .job_valid(job_valid),
+    .job_handle(job_handle),
+    .job_next(job_next),
+    .job_ack(job_ack),
+    .read_request_valid(header_request_valid),
+    .read_request_handle(header_request_handle),
+    .read_request_accept(header_request_accept),
+    .read_data_valid(read_data_valid && read_data_slot == HEADER_SLOT),
+    .read_data(read_data),
+    .link_request_valid(link_request_valid),
+    .link_request_handle(link_request_handle),
+    .link_request_accept(link_request_accept),
+    .link_data_valid(link_data_valid),
+    .link_data(link_data)
+  );
+
+  // Hold a refused frame for the free engine
+  logic drop_valid_q;
+  logic [1:0] drop_count_q;
+  cell_t [FRAME_CELLS-1:0] drop_cells_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      abort_request_q <= 1'b0;
-    end else begin
-      abort_request_q <= ((state_q == HAND_PAYLOAD) || (state_q == HAND_WAIT)) && !status_done_now && !status_abort_now && abort_condition;
+      drop_valid_q <= 1'b0;
+    end else if (apply_drop) begin
+      drop_valid_q <= 1'b1;
+    end else if (drop_ready) begin
+      drop_valid_q <= 1'b0;
+    end
+    if (apply_drop) begin
+      drop_count_q <= s4_frame_q.cell_count;
+      drop_cells_q <= s4_frame_q.cells;
     end
   end
 
-  assign tx_abort_request = abort_request_q;
-
-  // Report status outcomes
-  assign event_frame_out = status_done_now;
-  assign event_abort = status_abort_now;
-  assign event_stale = operational && tx_status_valid && !status_match;
-  assign handover_state = state_q;
-  assign next_tag = tag_counter_q;
+  assign drop_valid = drop_valid_q;
+  assign drop_count = drop_count_q;
+  assign drop_cells = drop_cells_q;
+  assign event_queue_full = apply_drop;
 
 endmodule

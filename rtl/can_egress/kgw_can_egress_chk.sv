@@ -4,30 +4,45 @@ module kgw_can_egress_chk
   import kgw_pkg::*;
   import kgw_can_egress_pkg::*;
 (
-  input logic                               clk,
-  input logic                               rst_n,
-  input logic                               operational,
-  input logic                               init_done,
-  input logic [NUM_VCS-1:0]                 fabric_ready,
-  input logic [NUM_CAN-1:0]                 can_tx_valid,
-  input logic [NUM_CAN-1:0]                 can_tx_ready,
-  input logic [NUM_CAN-1:0]                 can_tx_first,
-  input logic [NUM_CAN-1:0]                 can_tx_last,
-  input logic [NUM_CAN-1:0][31:0]           can_tx_data,
-  input logic [NUM_CAN-1:0][CAN_ID_W-1:0]   can_tx_id,
-  input logic [NUM_CAN-1:0][TX_TAG_W-1:0]   can_tx_tag,
-  input logic [NUM_CAN-1:0][HELD_W-1:0]     held_count,
-  input logic                               stat_valid,
-  input logic                               stat_ready,
-  input stat_event_t                        stat_event,
-  input logic                               free_valid,
-  input logic                               free_ready,
-  input cell_t                              free_handle,
-  input logic                               read_valid,
-  input logic                               read_ready,
-  input logic                               csr_req_valid,
-  input logic                               csr_req_ready,
-  input logic                               csr_resp_valid
+  input logic                                          clk,
+  input logic                                          rst_n,
+  input logic                                          operational,
+  input logic                                          init_done,
+  input logic [NUM_VCS-1:0]                            fabric_valid,
+  input logic [NUM_VCS-1:0]                            fabric_ready,
+  input flit_t [NUM_VCS-1:0]                           fabric_flit,
+  input logic [NUM_CAN-1:0]                            can_tx_valid,
+  input logic [NUM_CAN-1:0]                            can_tx_ready,
+  input logic [NUM_CAN-1:0]                            can_tx_first,
+  input logic [NUM_CAN-1:0]                            can_tx_last,
+  input logic [NUM_CAN-1:0][31:0]                      can_tx_data,
+  input logic [NUM_CAN-1:0][CAN_ID_W-1:0]              can_tx_id,
+  input logic [NUM_CAN-1:0][TX_TAG_W-1:0]              can_tx_tag,
+  input logic [NUM_CAN-1:0][1:0]                       handover_state,
+  input logic [NUM_CAN-1:0][TX_TAG_W-1:0]              next_tag,
+  input logic [NUM_CAN-1:0][QUEUED_W-1:0]              queued,
+  input logic [NUM_CAN-1:0][LISTS_W-1:0]               lists_used,
+  input entry_t [NUM_CAN-1:0][QUEUE_DEPTH-1:0]         queue_entries,
+  input list_t [NUM_CAN-1:0][LIST_COUNT-1:0]           backlog_lists,
+  input logic                                          stat_valid,
+  input logic                                          stat_ready,
+  input stat_event_t                                   stat_event,
+  input logic                                          free_valid,
+  input logic                                          free_ready,
+  input cell_t                                         free_handle,
+  input logic                                          read_valid,
+  input logic                                          read_ready,
+  input cell_t                                         read_handle,
+  input logic                                          link_read_valid,
+  input logic                                          link_read_ready,
+  input cell_t                                         link_read_handle,
+  input logic                                          link_write_valid,
+  input logic                                          link_write_ready,
+  input cell_t                                         link_write_handle,
+  input cell_t                                         link_write_next,
+  input logic                                          csr_req_valid,
+  input logic                                          csr_req_ready,
+  input logic                                          csr_resp_valid
 );
 
   // Sweep ends within the block budget
@@ -42,19 +57,108 @@ module kgw_can_egress_chk
   a_csr_answer: assert property (@(posedge clk) disable iff (!rst_n) csr_req_valid && csr_req_ready |=> csr_resp_valid);
   a_csr_one_at_a_time: assert property (@(posedge clk) disable iff (!rst_n) csr_resp_valid |-> !csr_req_ready);
 
-  // Held statistics event, free and read stay stable
+  // Held statistics events and buffer requests stay stable
   a_stat_stable: assert property (@(posedge clk) disable iff (!rst_n) stat_valid && !stat_ready |=> stat_valid && $stable(stat_event));
   a_free_stable: assert property (@(posedge clk) disable iff (!rst_n) free_valid && !free_ready |=> free_valid && $stable(free_handle));
-  a_read_stable: assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid);
+  a_read_stable: assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(read_handle));
+  a_link_read_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    link_read_valid && !link_read_ready |=> link_read_valid && $stable(link_read_handle));
+  a_link_write_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    link_write_valid && !link_write_ready |=> link_write_valid && $stable(link_write_handle) && $stable(link_write_next));
+
+  // Track the cells the unit holds
+  logic [NUM_CELLS-1:0] held_q;
+  logic [NUM_VCS-1:0] flit_taken;
+  logic free_taken;
+
+  assign free_taken = free_valid && free_ready;
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_flit
+    assign flit_taken[vc] = fabric_valid[vc] && fabric_ready[vc];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        if (flit_taken[vc]) begin
+          held_q[fabric_flit[vc].handle] <= 1'b1;
+        end
+      end
+      if (free_taken) begin
+        held_q[free_handle] <= 1'b0;
+      end
+    end
+  end
+
+  // Each cell is held once and freed once, and only held cells are touched
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_owner
+    a_cell_taken_once: assert property (@(posedge clk) disable iff (!rst_n) flit_taken[vc] |-> !held_q[fabric_flit[vc].handle])
+    else $error("cell %0d arrived while already held", fabric_flit[vc].handle);
+  end
+  a_two_vcs_one_cell: assert property (@(posedge clk) disable iff (!rst_n)
+    &flit_taken |-> fabric_flit[0].handle != fabric_flit[1].handle);
+  a_free_held: assert property (@(posedge clk) disable iff (!rst_n) free_taken |-> held_q[free_handle])
+  else $error("free of cell %0d that the unit does not hold", free_handle);
+  a_read_held: assert property (@(posedge clk) disable iff (!rst_n) read_valid && read_ready |-> held_q[read_handle])
+  else $error("read of cell %0d that the unit does not hold", read_handle);
+  a_link_read_held: assert property (@(posedge clk) disable iff (!rst_n)
+    link_read_valid && link_read_ready |-> held_q[link_read_handle])
+  else $error("link read of cell %0d that the unit does not hold", link_read_handle);
+  a_link_write_held: assert property (@(posedge clk) disable iff (!rst_n)
+    link_write_valid && link_write_ready |-> held_q[link_write_handle] && held_q[link_write_next])
+  else $error("link write %0d to %0d on a cell the unit does not hold", link_write_handle, link_write_next);
 
   for (genvar c = 0; c < NUM_CAN; c++) begin : g_channel
+    logic [QUEUE_DEPTH-1:0] order_ok;
+    logic [LIST_COUNT-1:0] lists_ok;
+    logic [LISTS_W-1:0] lists_valid;
+
     // Offered beats are held until taken
     a_tx_stable: assert property (@(posedge clk) disable iff (!rst_n)
       can_tx_valid[c] && !can_tx_ready[c] |=> can_tx_valid[c] && $stable(can_tx_first[c]) && $stable(can_tx_last[c]) &&
       $stable(can_tx_data[c]) && $stable(can_tx_id[c]) && $stable(can_tx_tag[c]));
 
-    // The store never overflows
-    a_store_bound: assert property (@(posedge clk) disable iff (!rst_n) held_count[c] <= HELD_W'(STORE_DEPTH));
+    // One frame per tag, and no header while a frame sits in the controller
+    a_header_alone: assert property (@(posedge clk) disable iff (!rst_n)
+      can_tx_valid[c] && can_tx_first[c] |-> handover_state[c] == 2'd0 || handover_state[c] == 2'd1);
+    a_tag_advances: assert property (@(posedge clk) disable iff (!rst_n)
+      can_tx_valid[c] && can_tx_ready[c] && can_tx_first[c] |-> can_tx_tag[c] == next_tag[c] ##1 next_tag[c] == $past(next_tag[c]) + 1'b1);
+
+    // The queue never overflows
+    a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n) queued[c] <= QUEUED_W'(QUEUE_DEPTH));
+
+    // Keys ascend, and entries of one key keep their launch order
+    always_comb begin
+      for (int i = 0; i < QUEUE_DEPTH - 1; i++) begin
+        logic [KEY_W-1:0] key_low;
+        logic [KEY_W-1:0] key_high;
+        key_low = id_key(queue_entries[c][i].frame.header.id, queue_entries[c][i].frame.header.ide);
+        key_high = id_key(queue_entries[c][i + 1].frame.header.id, queue_entries[c][i + 1].frame.header.ide);
+        order_ok[i] = !queue_entries[c][i + 1].valid
+                      || (queue_entries[c][i].valid && key_low < key_high)
+                      || (queue_entries[c][i].valid && key_low == key_high
+                          && time_reached(queue_entries[c][i + 1].frame.launch, queue_entries[c][i].frame.launch));
+      end
+      order_ok[QUEUE_DEPTH-1] = 1'b1;
+    end
+    a_queue_order: assert property (@(posedge clk) disable iff (!rst_n) &order_ok)
+    else $error("channel %0d queue out of order: %b", c, order_ok);
+
+    // Lists are packed, counted and sorted by launch time
+    always_comb begin
+      lists_valid = '0;
+      for (int g = 0; g < LIST_COUNT; g++) begin
+        lists_valid = lists_valid + LISTS_W'(backlog_lists[c][g].valid);
+        lists_ok[g] = !backlog_lists[c][g].valid || backlog_lists[c][g].count != '0;
+        if (g < LIST_COUNT - 1 && backlog_lists[c][(g + 1) % LIST_COUNT].valid) begin
+          lists_ok[g] = lists_ok[g] && backlog_lists[c][g].valid
+                        && !time_reached(backlog_lists[c][g].launch, backlog_lists[c][(g + 1) % LIST_COUNT].launch);
+        end
+      end
+    end
+    a_lists_sorted: assert property (@(posedge clk) disable iff (!rst_n) &lists_ok && lists_valid == lists_used[c])
+    else $error("channel %0d backlog lists inconsistent: %b", c, lists_ok);
   end
 
 endmodule
@@ -64,7 +168,9 @@ bind kgw_can_egress kgw_can_egress_chk u_can_egress_chk (
   .rst_n(rst_n),
   .operational(operational),
   .init_done(init_done),
+  .fabric_valid(fabric_in.valid),
   .fabric_ready(fabric_in.ready),
+  .fabric_flit(fabric_in.flit),
   .can_tx_valid(can_tx_valid),
   .can_tx_ready(can_tx_ready),
   .can_tx_first(can_tx_first),
@@ -72,7 +178,16 @@ bind kgw_can_egress kgw_can_egress_chk u_can_egress_chk (
   .can_tx_data(can_tx_data),
   .can_tx_id(can_tx_id),
   .can_tx_tag(can_tx_tag),
-  .held_count(held_count),
+  .handover_state(handover_state),
+  .next_tag(next_tag),
+  .queued(queued),
+  .lists_used(lists_used),
+  .queue_entries({g_channel[5].u_channel.u_queue.store_q, g_channel[4].u_channel.u_queue.store_q,
+                  g_channel[3].u_channel.u_queue.store_q, g_channel[2].u_channel.u_queue.store_q,
+                  g_channel[1].u_channel.u_queue.store_q, g_channel[0].u_channel.u_queue.store_q}),
+  .backlog_lists({g_channel[5].u_channel.u_backlog.list_q, g_channel[4].u_channel.u_backlog.list_q,
+                  g_channel[3].u_channel.u_backlog.list_q, g_channel[2].u_channel.u_backlog.list_q,
+                  g_channel[1].u_channel.u_backlog.list_q, g_channel[0].u_channel.u_backlog.list_q}),
   .stat_valid(stat.valid),
   .stat_ready(stat.ready),
   .stat_event(stat.event_data),
@@ -81,6 +196,14 @@ bind kgw_can_egress kgw_can_egress_chk u_can_egress_chk (
   .free_handle(buffer.free_handle),
   .read_valid(buffer.read_valid),
   .read_ready(buffer.read_ready),
+  .read_handle(buffer.read_handle),
+  .link_read_valid(buffer.link_read_valid),
+  .link_read_ready(buffer.link_read_ready),
+  .link_read_handle(buffer.link_read_handle),
+  .link_write_valid(buffer.link_write_valid),
+  .link_write_ready(buffer.link_write_ready),
+  .link_write_handle(buffer.link_write_handle),
+  .link_write_next(buffer.link_write_next),
   .csr_req_valid(csr.req_valid),
   .csr_req_ready(csr.req_ready),
   .csr_resp_valid(csr.resp_valid)

@@ -6,6 +6,7 @@ module tb;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int TIME_PER_CLOCK = 3;
+  localparam longint CROWD_CLOCKS = 3000;
 
   typedef struct {
     int          channel;
@@ -23,6 +24,7 @@ module tb;
     bit          dropped;
     bit          in_controller;
     bit          late;
+    bit          uncertain;
   } model_frame_t;
 
   logic clk;
@@ -116,11 +118,13 @@ module tb;
   int stat_stall_percent;
   int tx_stall_percent;
   int abort_percent;
+  int status_delay_min;
   int status_delay_max;
   bit controller_hold;
 
-  // Time base
+  // Time base: the free-running count and a linear view that steps
   time_t now;
+  time_t linear;
   time_t now_history[4];
   logic step_pending;
   time_t step_amount;
@@ -130,18 +134,19 @@ module tb;
     now_history[3] <= now_history[2];
     now_history[2] <= now_history[1];
     now_history[1] <= now;
+    now <= now + TIME_PER_CLOCK;
     if (step_pending) begin
-      now <= now + TIME_PER_CLOCK + step_amount;
+      linear <= linear + TIME_PER_CLOCK + step_amount;
       time_bus.step_valid <= 1'b1;
       time_bus.step_offset <= 64'(signed'(step_amount));
       step_pending <= 1'b0;
     end else begin
-      now <= now + TIME_PER_CLOCK;
+      linear <= linear + TIME_PER_CLOCK;
       time_bus.step_valid <= 1'b0;
     end
   end
 
-  assign time_bus.linear_ns = {32'd0, now};
+  assign time_bus.linear_ns = {32'd0, linear};
   assign time_bus.monotonic_ns = now;
   assign time_bus.fraction = '0;
   assign time_bus.seconds = '0;
@@ -157,6 +162,11 @@ module tb;
   int expected_aborts[NUM_CAN];
   int expected_stale[NUM_CAN];
   int delivered_total;
+  cell_t link_ram[NUM_CELLS];
+  longint crowded_cycle[NUM_CAN];
+  int held_count[NUM_CAN];
+  int handovers[NUM_CAN][$];
+  bit handover_done[NUM_CAN][$];
 
   function automatic logic [KEY_W-1:0] key_of(input can_header_t header);
     return id_key(header.id, header.ide);
@@ -207,22 +217,32 @@ module tb;
     frame.dropped = 0;
     frame.in_controller = 0;
     frame.late = 0;
+    frame.uncertain = 0;
     frames.push_back(frame);
     send_queue[local_forward ? VC_BEST_EFFORT : VC_SCHEDULED].push_back(serial);
     return serial;
   endfunction
 
-  // Apply the same-ID launch rule when the tail is accepted
+  // Apply the same-key launch rule when the tail is accepted
+  // The model keeps the launch as a lower bound: the backlog's hash rule can only delay a frame.
   function automatic void frame_arrived(input int serial);
     time_t previous;
     bit found;
+    bit later_same_hash;
+    int held;
     found = 0;
+    later_same_hash = 0;
+    held = 0;
     for (int i = serial - 1; i >= 0; i--) begin
-      if (frames[i].arrived && !frames[i].dropped && !frames[i].delivered && frames[i].channel == frames[serial].channel &&
-          key_of(frames[i].header) == key_of(frames[serial].header)) begin
-        previous = frames[i].launch;
-        found = 1;
-        break;
+      if (frames[i].arrived && !frames[i].dropped && !frames[i].delivered && frames[i].channel == frames[serial].channel) begin
+        held++;
+        if (!found && key_of(frames[i].header) == key_of(frames[serial].header)) begin
+          previous = frames[i].launch;
+          found = 1;
+        end
+        if (key_hash(key_of(frames[i].header)) == key_hash(key_of(frames[serial].header))) begin
+          later_same_hash = later_same_hash || !time_reached(frames[serial].local_forward ? now : frames[serial].own_launch, frames[i].launch);
+        end
       end
     end
     if (frames[serial].local_forward) begin
@@ -235,7 +255,22 @@ module tb;
     frames[serial].late = !frames[serial].local_forward && time_reached(now, frames[serial].own_launch);
     frames[serial].arrived = 1;
     frames[serial].tail_cycle = cycle;
+    frames[serial].uncertain = (held >= QUEUE_DEPTH || cycle - crowded_cycle[frames[serial].channel] < CROWD_CLOCKS) && later_same_hash;
+    held_count[frames[serial].channel]++;
   endfunction
+
+  // A frame dropped by the unit leaves the model
+  function automatic void mark_dropped(input int serial);
+    if (!frames[serial].dropped && frames[serial].arrived) held_count[frames[serial].channel]--;
+    frames[serial].dropped = 1;
+  endfunction
+
+  // Remember when a channel last held more frames than its queue
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CAN; c++) begin
+      if (held_count[c] > QUEUE_DEPTH) crowded_cycle[c] = cycle;
+    end
+  end
 
   // Fabric drivers, one per virtual channel
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_fabric
@@ -319,10 +354,34 @@ module tb;
   assign buffer.alloc_resp_ok = 1'b0;
   assign buffer.alloc_resp_handle = '0;
   assign buffer.write_ready = 1'b0;
-  assign buffer.link_write_ready = 1'b0;
-  assign buffer.link_read_ready = 1'b0;
-  assign buffer.link_resp_valid = 1'b0;
-  assign buffer.link_resp_next = '0;
+
+  // Link RAM model: one access per clock, writes visible to later reads, reads answered after three clocks
+  int link_stall_percent;
+  logic link_write_open;
+  logic link_read_open;
+  assign buffer.link_write_ready = link_write_open;
+  assign buffer.link_read_ready = link_read_open && !(buffer.link_write_valid && link_write_open);
+  logic [2:0] link_pipe_valid;
+  cell_t link_pipe_next[3];
+  always @(posedge clk) begin
+    link_write_open <= $urandom_range(0, 99) >= link_stall_percent;
+    link_read_open <= $urandom_range(0, 99) >= link_stall_percent;
+    link_pipe_valid <= {link_pipe_valid[1:0], rst_n && buffer.link_read_valid && buffer.link_read_ready};
+    link_pipe_next[0] <= link_ram[buffer.link_read_handle];
+    link_pipe_next[1] <= link_pipe_next[0];
+    link_pipe_next[2] <= link_pipe_next[1];
+    if (rst_n && buffer.link_read_valid && buffer.link_read_ready && !cell_owned[buffer.link_read_handle]) begin
+      fail($sformatf("link read of cell %0d that the unit does not own", buffer.link_read_handle));
+    end
+    if (rst_n && buffer.link_write_valid && buffer.link_write_ready) begin
+      if (!cell_owned[buffer.link_write_handle] || !cell_owned[buffer.link_write_next]) begin
+        fail($sformatf("link write %0d to %0d on a cell the unit does not own", buffer.link_write_handle, buffer.link_write_next));
+      end
+      link_ram[buffer.link_write_handle] = buffer.link_write_next;
+    end
+  end
+  assign buffer.link_resp_valid = link_pipe_valid[2];
+  assign buffer.link_resp_next = link_pipe_next[2];
 
   // Statistics collector
   always @(posedge clk) begin
@@ -385,7 +444,7 @@ module tb;
             if (can_tx_last[c]) begin
               serial = match_frame(c, header, '0, 0);
               phase = 2;
-              wait_clocks = $urandom_range(0, status_delay_max);
+              wait_clocks = $urandom_range(status_delay_min, status_delay_max);
             end
           end else begin
             if (phase != 1) fail($sformatf("channel %0d: payload beat without a header", c));
@@ -399,7 +458,7 @@ module tb;
             beat++;
             if (can_tx_last[c]) begin
               phase = 2;
-              wait_clocks = $urandom_range(0, status_delay_max);
+              wait_clocks = $urandom_range(status_delay_min, status_delay_max);
             end
           end
         end else if (phase == 2 && !controller_hold) begin
@@ -413,11 +472,15 @@ module tb;
             can_tx_status_done[c] <= !abort;
             if (serial >= 0) begin
               frames[serial].in_controller = 0;
+              handovers[c].push_back(serial);
+              handover_done[c].push_back(!abort);
               if (abort) begin
                 expected_aborts[c]++;
               end else begin
                 check_order(serial);
+                if (frames[serial].delivered) fail($sformatf("channel %0d frame %0d: sent twice", c, serial));
                 frames[serial].delivered = 1;
+                held_count[c]--;
                 delivered_total++;
               end
             end
@@ -499,13 +562,14 @@ module tb;
     end
     foreach (frames[i]) begin
       if (frames[i].channel == channel && frames[i].arrived && !frames[i].delivered && !frames[i].dropped && !frames[i].in_controller &&
+          !frames[i].uncertain && cycle - crowded_cycle[channel] > CROWD_CLOCKS &&
           cycle - frames[i].tail_cycle > 8 && time_reached(now_history[2], frames[i].launch) &&
           key_of(frames[i].header) < key_of(header)) begin
         fail($sformatf("channel %0d: offered ID %h while lower ID %h (frame %0d) was due", channel, header.id, frames[i].header.id, i));
         break;
       end
     end
-    if (check_latency && !frames[candidate].late) begin
+    if (check_latency && !frames[candidate].late && !frames[candidate].uncertain) begin
       int latency;
       latency = time_reached(now_history[3], frames[candidate].launch) ? 3 :
                 time_reached(now_history[2], frames[candidate].launch) ? 2 :
@@ -556,11 +620,13 @@ module tb;
 
   task automatic idle_all();
     fabric_stall_percent = 0;
+    link_stall_percent = 0;
     read_stall_percent = 0;
     free_stall_percent = 0;
     stat_stall_percent = 0;
     tx_stall_percent = 0;
     abort_percent = 0;
+    status_delay_min = 0;
     status_delay_max = 0;
     controller_hold = 0;
   endtask
@@ -624,6 +690,12 @@ module tb;
       expected_stale[c] = 0;
     end
     delivered_total = 0;
+    foreach (held_count[c]) begin
+      held_count[c] = 0;
+      crowded_cycle[c] = -CROWD_CLOCKS - 1;
+      handovers[c].delete();
+      handover_done[c].delete();
+    end
   endfunction
 
   `include "tb_can_egress_tests.svh"
@@ -638,6 +710,8 @@ module tb;
     checked = 0;
     cycle = 0;
     now = 32'd1000;
+    linear = 32'd77000;
+    link_pipe_valid = '0;
     step_pending = 1'b0;
     step_amount = '0;
     latency_worst = 0;

@@ -66,6 +66,8 @@
   task automatic test_case5();
     logic [31:0] status;
     int late_one;
+    int waited;
+    time_t offered_at;
     now = 32'd590000;
     @(posedge clk);
     for (int i = 0; i < 40; i++) begin
@@ -73,13 +75,23 @@
     end
     late_one = make_frame(1, 29'h7FF, 1'b0, 1'b0, 4'd8, 32'd600000, 0);
     check_latency = 1;
+    waited = 0;
+    while (!(can_tx_valid[1] && can_tx_first[1] && can_tx_id[1] == 29'h7FF) && waited < 10000) begin
+      @(posedge clk);
+      waited++;
+    end
+    offered_at = now;
+    if (!time_reached(offered_at, 32'd600000) || !time_reached(32'd600000 + 3 * TIME_PER_CLOCK, offered_at)) begin
+      fail($sformatf("the 0.6 ms frame was offered at %0d", offered_at));
+    end
     wait_delivered(1, 10000);
     if (!frames[late_one].delivered) fail("the 0.6 ms frame was not the one delivered");
-    if (latency_checked != 1) fail("no latency measured for the 0.6 ms frame");
     repeat (10) @(posedge clk);
     csr_read(int'(REG_CHANNEL_STATUS_BASE) + 1, status);
-    if (status[6:0] != 7'd40) fail($sformatf("channel 1 holds %0d frames, expected 40", status[6:0]));
-    $display("0.6 ms frame offered %0d clocks after its launch, 40 frames still held", latency_worst);
+    if (status[5:0] != 6'd32 || status[23:16] != 8'd8) begin
+      fail($sformatf("channel 1 holds %0d queued and %0d backlog frames, expected 32 and 8", status[5:0], status[23:16]));
+    end
+    $display("0.6 ms frame offered at %0d ns, 32 frames queued and 8 in the backlog", offered_at);
   endtask
 
   // A lower ID due while a frame sits in the controller raises the abort request
@@ -153,28 +165,28 @@
     if (!error) fail("write to LATE_COUNT not refused");
   endtask
 
-  // Frames over the backlog cap are dropped and their cells freed
-  task automatic test_backlog_cap();
-    csr_write(int'(REG_BACKLOG_CAP_BASE) + 4, 32'd4);
-    for (int i = 0; i < 7; i++) begin
-      int serial;
-      serial = make_frame(4, 29'(100 + i), 1'b0, 1'b1, 4'd15, now + 20000, 0);
-      repeat (20) @(posedge clk);
-      if (i >= 4) frames[serial].dropped = 1;
+  // Frames over the backlog limit are dropped, counted and their cells freed
+  task automatic test_backlog_limit();
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + 4, 32'd4);
+    for (int i = 0; i < QUEUE_DEPTH + 7; i++) begin
+      void'(make_frame(4, 29'(100 + i), 1'b0, 1'b1, 4'd15, now + 30000, 0));
     end
+    while (held_count[4] < QUEUE_DEPTH + 7) @(posedge clk);
     repeat (50) @(posedge clk);
+    $display("[%0d] %0d frames sent to channel 4 with a backlog limit of 4", cycle, QUEUE_DEPTH + 7);
+    for (int i = QUEUE_DEPTH + 4; i < QUEUE_DEPTH + 7; i++) mark_dropped(i);
     if (stat_count[4][32'(DROP_TX_QUEUE_FULL)] != 3) fail($sformatf("%0d queue-full drops, expected 3", stat_count[4][32'(DROP_TX_QUEUE_FULL)]));
     foreach (frames[i]) begin
       if (frames[i].dropped) begin
         for (int c = 0; c < frames[i].cell_count; c++) if (cell_owned[frames[i].cells[c]]) fail($sformatf("dropped frame %0d keeps its cells", i));
       end
     end
-    wait_delivered(4, 20000);
+    wait_delivered(QUEUE_DEPTH + 4, 60000);
     final_checks(1);
   endtask
 
-  // Steps in both directions shift the queued launch times
-  task automatic test_step_shift();
+  // A step of the linear time in either direction leaves every wait unchanged
+  task automatic test_step_keeps_wait();
     int first;
     int second;
     check_latency = 1;
@@ -183,69 +195,228 @@
     repeat (100) @(posedge clk);
     step_amount = 32'd30000;
     step_pending = 1'b1;
-    @(posedge clk);
-    frames[first].launch += 30000;
-    frames[second].launch += 30000;
-    @(posedge clk);
     repeat (100) @(posedge clk);
     step_amount = -32'd50000;
     step_pending = 1'b1;
-    @(posedge clk);
-    frames[first].launch -= 50000;
-    frames[second].launch -= 50000;
     wait_delivered(2, 10000);
     if (latency_checked != 2) fail("launch latency not measured after the steps");
+    $display("both frames offered within one clock of their launch across +30 us and -50 us steps");
     final_checks(1);
   endtask
 
-  // Step the time in every clock around a frame's tail, so the step meets each intake stage
+  // Step the linear time in every clock around a frame's tail; no wait may change
   task automatic test_step_at_tail();
     int count;
-    int timely;
-    int shifted;
-    count = 0;
-    timely = 0;
-    shifted = 0;
     check_latency = 1;
+    count = 0;
     for (int lead = -4; lead < 10; lead++) begin
-      int serial;
-      longint step_cycle;
-      bit tail_first;
-
-      // Request the step between edges so the edge that raises step_valid is known
       if (lead < 0) begin
         @(negedge clk);
-        step_amount = 32'd20000;
+        step_amount = (lead % 2 == 0) ? 32'd20000 : -32'd20000;
         step_pending = 1'b1;
-        @(posedge clk);
-        step_cycle = cycle;
-        repeat (-lead - 1) @(posedge clk);
-        serial = make_frame(count % NUM_CAN, 29'(16 + count), 1'b0, 1'b1, 4'(count), now + 8000, 0);
+        repeat (-lead) @(posedge clk);
+        void'(make_frame(count % NUM_CAN, 29'(16 + count), 1'b0, 1'b1, 4'(count), now + 8000, 0));
       end else begin
-        serial = make_frame(count % NUM_CAN, 29'(16 + count), 1'b0, 1'b1, 4'(count), now + 8000, 0);
+        void'(make_frame(count % NUM_CAN, 29'(16 + count), 1'b0, 1'b1, 4'(count), now + 8000, 0));
         repeat (lead) @(posedge clk);
         @(negedge clk);
-        step_amount = 32'd20000;
+        step_amount = (lead % 2 == 0) ? 32'd20000 : -32'd20000;
         step_pending = 1'b1;
         @(posedge clk);
-        step_cycle = cycle;
       end
       count++;
-      repeat (6) @(posedge clk);
-
-      // Shift the frame in the model if its tail was taken before the step clock
-      tail_first = frames[serial].arrived && frames[serial].tail_cycle <= step_cycle;
-      if (tail_first) begin
-        frames[serial].launch += 32'd20000;
-        shifted++;
-      end
-      if (!frames[serial].late) timely++;
-      $display("[%0d] lead %0d: tail %0d clocks after the step edge, launch %0d", cycle, lead,
-               frames[serial].tail_cycle - step_cycle, frames[serial].launch);
       wait_delivered(count, 20000);
     end
-    if (shifted == 0 || shifted == count) fail($sformatf("%0d of %0d tails before the step, both sides wanted", shifted, count));
-    if (latency_checked != timely) fail($sformatf("latency measured for %0d of %0d timely frames", latency_checked, timely));
+    if (latency_checked != count) fail($sformatf("latency measured for %0d of %0d frames", latency_checked, count));
+    final_checks(1);
+  endtask
+
+  // Predict the order of a burst of one channel: ID order among the 32 queued entries, backlog frames
+  // entering in arrival order, each refill landing after the pick that follows its free entry
+  task automatic check_burst_order(input int channel, input int first, input int count);
+    int queue[$];
+    int backlog[$];
+    bit deferred;
+    int mismatches;
+    for (int i = first; i < first + count; i++) begin
+      if (i - first < QUEUE_DEPTH) queue.push_back(i);
+      else backlog.push_back(i);
+    end
+    deferred = 0;
+    mismatches = 0;
+    foreach (handovers[channel][k]) begin
+      int best;
+      best = 0;
+      foreach (queue[q]) begin
+        if (key_of(frames[queue[q]].header) < key_of(frames[queue[best]].header)) best = q;
+      end
+      if (queue.size() == 0 || handovers[channel][k] != queue[best]) begin
+        mismatches++;
+        if (mismatches <= 5) fail($sformatf("channel %0d handover %0d: frame %0d, expected %0d", channel, k, handovers[channel][k],
+                                            queue.size() == 0 ? -1 : queue[best]));
+      end
+      if (deferred && backlog.size() > 0) queue.push_back(backlog.pop_front());
+      deferred = 0;
+      if (handover_done[channel][k]) begin
+        foreach (queue[q]) begin
+          if (queue[q] == handovers[channel][k]) begin
+            queue.delete(q);
+            break;
+          end
+        end
+        deferred = backlog.size() > 0;
+      end
+    end
+    $display("channel %0d: %0d handovers compared with the burst model, %0d mismatches", channel, handovers[channel].size(), mismatches);
+  endtask
+
+  // A container of 123 records for one channel, all due at once
+  task automatic test_burst_123();
+    time_t launch;
+    tx_stall_percent = 20;
+    status_delay_min = 60;
+    status_delay_max = 120;
+    launch = now + 9000;
+    for (int i = 0; i < 123; i++) begin
+      void'(make_frame(1, 29'($urandom_range(0, 47)), 1'($urandom_range(0, 3) == 0), 1'b1, 4'($urandom_range(0, 15)), launch, 0));
+    end
+    $display("[%0d] 123 frames for channel 1 launching at %0d", cycle, launch);
+    wait_delivered(123, 200000);
+    check_burst_order(1, 0, 123);
+    final_checks(1);
+  endtask
+
+  // The same burst with the controller aborting some frames; each is sent once and no status is stale
+  task automatic test_burst_123_abort();
+    time_t launch;
+    tx_stall_percent = 20;
+    status_delay_min = 60;
+    status_delay_max = 120;
+    abort_percent = 25;
+    launch = now + 9000;
+    for (int i = 0; i < 123; i++) begin
+      void'(make_frame(1, 29'($urandom_range(0, 47)), 1'($urandom_range(0, 3) == 0), 1'b1, 4'($urandom_range(0, 15)), launch, 0));
+    end
+    wait_delivered(123, 300000);
+    check_burst_order(1, 0, 123);
+    $display("%0d aborts, %0d stale statuses", stat_count[1][STAT_ABORTS], stat_count[1][STAT_STALE_STATUS]);
+    if (expected_aborts[1] == 0) fail("no frame was aborted");
+    final_checks(1);
+  endtask
+
+  // A launch already past on arrival, with the controller idle and then busy
+  task automatic test_late_busy_idle();
+    int late_idle;
+    int high;
+    int late_busy;
+    int waited;
+    late_idle = make_frame(2, 29'h200, 1'b0, 1'b0, 4'd3, now - 900, 0);
+    while (!frames[late_idle].arrived) @(posedge clk);
+    waited = 0;
+    while (!frames[late_idle].in_controller && waited < 20) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!frames[late_idle].in_controller) fail("late frame not offered within 20 clocks of arrival on an idle channel");
+    $display("[%0d] late frame offered %0d clocks after its tail on an idle channel", cycle, waited);
+    wait_delivered(1, 2000);
+
+    controller_hold = 1;
+    high = make_frame(2, 29'h600, 1'b0, 1'b0, 4'd3, now + 300, 0);
+    while (!frames[high].in_controller) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (can_tx_abort_request[2]) fail("abort requested with no lower ID held");
+    late_busy = make_frame(2, 29'h100, 1'b0, 1'b0, 4'd3, now - 2000, 0);
+    while (!frames[late_busy].arrived) @(posedge clk);
+    waited = 0;
+    while (!can_tx_abort_request[2] && waited < 20) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!can_tx_abort_request[2]) fail("no abort request for a late lower ID while the controller is busy");
+    $display("[%0d] abort request %0d clocks after the late frame's tail", cycle, waited);
+    controller_hold = 0;
+    wait_delivered(3, 4000);
+    final_checks(1);
+    if (stat_count[2][STAT_LATE] != 2) fail($sformatf("%0d late frames counted, expected 2", stat_count[2][STAT_LATE]));
+  endtask
+
+  // One ID from two launch times and a local forward while a full container waits in the backlog
+  task automatic test_same_id_forward();
+    time_t far_launch;
+    time_t early_launch;
+    time_t late_launch;
+    int same[$];
+    int waited;
+    status_delay_min = 20;
+    status_delay_max = 40;
+    far_launch = now + 240000;
+    for (int i = 0; i < 123; i++) begin
+      void'(make_frame(3, 29'(16'h300 + i), 1'b0, 1'b1, 4'($urandom_range(0, 15)), far_launch, 0));
+    end
+    while (held_count[3] < 123) @(posedge clk);
+    $display("[%0d] 123 frames held for channel 3", cycle);
+    late_launch = now + 30000;
+    early_launch = now + 12000;
+    same.push_back(make_frame(3, 29'h050, 1'b0, 1'b0, 4'd4, late_launch, 0));
+    same.push_back(make_frame(3, 29'h050, 1'b0, 1'b0, 4'd5, early_launch, 0));
+    while (!frames[same[1]].arrived) @(posedge clk);
+    same.push_back(make_frame(3, 29'h050, 1'b0, 1'b0, 4'd6, 32'd0, 1));
+    while (!frames[same[2]].arrived) @(posedge clk);
+    same.push_back(make_frame(3, 29'h050, 1'b0, 1'b0, 4'd7, early_launch, 0));
+    waited = 0;
+    while (!frames[same[0]].in_controller && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    // The filter may delay the ID to the container's launch, so only the lower bound is checked here
+    if (frames[same[0]].in_controller && !time_reached(now, late_launch)) begin
+      fail($sformatf("first frame of ID 0x050 offered at %0d, before its launch %0d", now, late_launch));
+    end
+    $display("[%0d] first ID 0x050 frame %s at %0d for launch %0d", cycle,
+             frames[same[0]].in_controller ? "offered" : "still held", now, late_launch);
+    while (!frames[same[3]].delivered) @(posedge clk);
+    foreach (same[k]) begin
+      if (!frames[same[k]].delivered) fail($sformatf("ID 0x050 frame %0d not delivered in arrival order", k));
+    end
+    wait_delivered(127, 200000);
+    final_checks(1);
+  endtask
+
+  // Reset while frames wait in the backlog, then a flit and a register access in the first clock
+  task automatic test_reset_backlog();
+    logic [31:0] rdata;
+    longint rise_cycle;
+    longint first_flit_cycle;
+    for (int i = 0; i < 60; i++) begin
+      void'(make_frame(0, 29'(16'h400 + i), 1'b1, 1'b1, 4'($urandom_range(0, 15)), now + 90000, 0));
+    end
+    while (held_count[0] < 60) @(posedge clk);
+    repeat (20) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE), rdata);
+    if (rdata[23:16] != 8'd28) fail($sformatf("%0d frames in the backlog before the reset, expected 28", rdata[23:16]));
+    $display("[%0d] reset with %0d frames queued and %0d in the backlog", cycle, rdata[5:0], rdata[23:16]);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    clear_model();
+    void'(make_frame(0, 29'h7, 1'b0, 1'b0, 4'd2, now + 600, 0));
+    rst_n <= 1'b1;
+    csr.req_valid <= 1'b1;
+    csr.req_write <= 1'b0;
+    csr.req_addr <= REG_CHANNEL_STATUS_BASE;
+    @(posedge clk);
+    while (!operational) @(posedge clk);
+    rise_cycle = cycle;
+    first_flit_cycle = -1;
+    if (!(csr.req_valid && csr.req_ready)) fail("register request not taken in the first clock after init");
+    if (!(fabric_in.valid[VC_SCHEDULED] && fabric_in.ready[VC_SCHEDULED])) fail("flit not taken in the first clock after init");
+    @(posedge clk);
+    csr.req_valid <= 1'b0;
+    if (!csr.resp_valid || csr.resp_rdata != 32'd0) fail($sformatf("channel 0 status %h after reset", csr.resp_rdata));
+    for (int i = 0; i < 40; i++) begin
+      void'(make_frame(0, 29'(16'h400 + i), 1'b1, 1'b1, 4'($urandom_range(0, 15)), now + 3000 + 1500 * (i / 10), 0));
+    end
+    wait_delivered(41, 60000);
     final_checks(1);
   endtask
 
@@ -256,17 +427,21 @@
     csr_read(int'(REG_CONTROL), rdata);
     if (rdata != 32'h3F) fail($sformatf("CONTROL resets to %h", rdata));
     for (int c = 0; c < NUM_CAN; c++) begin
-      csr_read(int'(REG_BACKLOG_CAP_BASE) + c, rdata);
-      if (rdata != 32'd64) fail($sformatf("BACKLOG_CAP %0d resets to %0d", c, rdata));
+      csr_read(int'(REG_BACKLOG_LIMIT_BASE) + c, rdata);
+      if (rdata != 32'd96) fail($sformatf("BACKLOG_LIMIT %0d resets to %0d", c, rdata));
       csr_read(int'(REG_CHANNEL_STATUS_BASE) + c, rdata);
       if (rdata != 32'd0) fail($sformatf("CHANNEL_STATUS %0d resets to %h", c, rdata));
     end
-    csr_access(1, int'(REG_BACKLOG_CAP_BASE), 32'd0, rdata, error);
-    if (!error) fail("cap 0 accepted");
-    csr_access(1, int'(REG_BACKLOG_CAP_BASE), 32'd65, rdata, error);
-    if (!error) fail("cap 65 accepted");
-    csr_read(int'(REG_BACKLOG_CAP_BASE), rdata);
-    if (rdata != 32'd64) fail("refused cap write changed the register");
+    csr_access(1, int'(REG_BACKLOG_LIMIT_BASE), 32'd256, rdata, error);
+    if (!error) fail("limit 256 accepted");
+    csr_read(int'(REG_BACKLOG_LIMIT_BASE), rdata);
+    if (rdata != 32'd96) fail("refused limit write changed the register");
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + 5, 32'd255);
+    csr_read(int'(REG_BACKLOG_LIMIT_BASE) + 5, rdata);
+    if (rdata != 32'd255) fail($sformatf("BACKLOG_LIMIT 5 reads %0d after a write of 255", rdata));
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + 5, 32'd0);
+    csr_read(int'(REG_BACKLOG_LIMIT_BASE) + 5, rdata);
+    if (rdata != 32'd0) fail($sformatf("BACKLOG_LIMIT 5 reads %0d after a write of 0", rdata));
     csr_access(0, 32'h3FF, '0, rdata, error);
     if (!error) fail("unmapped offset answered without error");
     csr_access(1, int'(REG_CHANNEL_STATUS_BASE), 32'd1, rdata, error);
@@ -323,9 +498,14 @@
       "case5": test_case5();
       "abort_request": test_abort_request();
       "stale_after_reset": test_stale_after_reset();
-      "backlog_cap": test_backlog_cap();
-      "step_shift": test_step_shift();
+      "backlog_limit": test_backlog_limit();
+      "step_keeps_wait": test_step_keeps_wait();
       "step_at_tail": test_step_at_tail();
+      "burst_123": test_burst_123();
+      "burst_123_abort": test_burst_123_abort();
+      "late_busy_idle": test_late_busy_idle();
+      "same_id_forward": test_same_id_forward();
+      "reset_backlog": test_reset_backlog();
       "registers": test_registers();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));

@@ -1,0 +1,465 @@
+// CAN egress channel queue and handover
+
+module kgw_can_egress_queue
+  import kgw_pkg::*;
+  import kgw_can_egress_pkg::*;
+(
+  input  logic                     clk,
+  input  logic                     rst_n,
+  input  logic                     operational,
+  input  logic                     enable,
+  input  time_t                    now,
+
+  input  logic                     probe_valid,
+  input  logic [KEY_W-1:0]         probe_key,
+  input  time_t                    probe_launch,
+  output time_t                    probe_merged_launch,
+
+  input  logic                     insert_valid,
+  input  frame_t                   insert_frame,
+  output logic [QUEUED_W-1:0]      queued,
+
+  output logic                     remove_pending,
+  input  logic                     remove_go,
+  output logic                     release_valid,
+  output logic [1:0]               release_count,
+  output cell_t [FRAME_CELLS-1:0]  release_cells,
+  input  logic                     release_ready,
+
+  input  time_t                    earliest_launch,
+  output logic                     victim_found,
+  output frame_t                   victim_frame,
+  input  logic                     victim_take,
+
+  output logic                     read_request_valid,
+  output cell_t                    read_request_handle,
+  output logic [1:0]               read_request_slot,
+  input  logic                     read_request_accept,
+  input  logic                     read_data_valid,
+  input  logic [1:0]               read_data_slot,
+  input  logic [CELL_BITS-1:0]     read_data,
+
+  output logic                     tx_valid,
+  input  logic                     tx_ready,
+  output logic                     tx_first,
+  output logic                     tx_last,
+  output logic [31:0]              tx_data,
+  output can_header_t              tx_header,
+  output logic [TX_TAG_W-1:0]      tx_tag,
+  input  logic                     tx_status_valid,
+  input  logic [TX_TAG_W-1:0]      tx_status_tag,
+  input  logic                     tx_status_done,
+  output logic                     tx_abort_request,
+
+  output logic                     event_frame_out,
+  output logic                     event_abort,
+  output logic                     event_stale,
+  output logic [1:0]               handover_state,
+  output logic [TX_TAG_W-1:0]      next_tag
+);
+
+  localparam int unsigned INDEX_W = $clog2(QUEUE_DEPTH);
+
+  typedef enum logic [1:0] {
+    HAND_IDLE    = 2'd0,
+    HAND_OFFER   = 2'd1,
+    HAND_PAYLOAD = 2'd2,
+    HAND_WAIT    = 2'd3
+  } hand_state_e;
+
+  entry_t [QUEUE_DEPTH-1:0] store_q;
+  entry_t [QUEUE_DEPTH-1:0] store_updated;
+  entry_t [QUEUE_DEPTH-1:0] store_next;
+  logic [QUEUE_DEPTH-1:0][KEY_W-1:0] keys;
+  logic [QUEUED_W-1:0] queued_q;
+
+  logic [QUEUE_DEPTH-1:0] eligible;
+  logic [QUEUE_DEPTH-1:0] below_chosen;
+  logic [QUEUE_DEPTH-1:0] retired_flags;
+  logic [QUEUE_DEPTH-1:0] below_retired;
+  logic select_found;
+  logic [INDEX_W-1:0] select_index;
+  logic [QUEUE_DEPTH-1:0] retired_onehot;
+
+  logic [QUEUE_DEPTH-1:0] probe_below_q;
+  logic [QUEUE_DEPTH-1:0] probe_equal_q;
+  logic [QUEUE_DEPTH-1:0] previous_select;
+  time_t previous_launch;
+  logic previous_later;
+
+  logic [QUEUE_DEPTH-1:0] candidate_q;
+  logic candidate_fresh_q;
+  logic [QUEUE_DEPTH-1:0] victim_ok;
+  logic [QUEUE_DEPTH-1:0] below_victim;
+  logic [QUEUE_DEPTH-1:0] victim_onehot;
+  logic shift_now;
+
+  entry_t insert_entry;
+
+  hand_state_e state_q;
+  can_header_t chosen_header_q;
+  cell_t [FRAME_CELLS-1:0] chosen_cells_q;
+  logic [KEY_W-1:0] chosen_key_q;
+  logic [4:0] beats_q;
+  logic [4:0] beat_q;
+  logic [1:0] reads_needed_q;
+  logic [1:0] reads_issued_q;
+  logic [FRAME_CELLS-1:0] arrived_q;
+  logic [FRAME_CELLS-1:0][CELL_BITS-1:0] payload_q;
+  logic [TX_TAG_W-1:0] tag_counter_q;
+  logic [TX_TAG_W-1:0] sitting_tag_q;
+  logic abort_request_q;
+
+  logic release_valid_q;
+  logic [1:0] release_count_q;
+  cell_t [FRAME_CELLS-1:0] release_cells_q;
+
+  logic choose_now;
+  logic header_taken;
+  logic status_match;
+  logic status_done_now;
+  logic status_abort_now;
+  logic [4:0] word_index;
+  logic [4:0] select_beats;
+  logic abort_condition;
+
+  // Derive keys and eligibility
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      keys[i] = id_key(store_q[i].frame.header.id, store_q[i].frame.header.ide);
+      eligible[i] = store_q[i].valid && store_q[i].due && !store_q[i].retired && !store_q[i].chosen;
+      retired_flags[i] = store_q[i].valid && store_q[i].retired;
+    end
+  end
+
+  // Find the first eligible entry
+  always_comb begin
+    select_found = 1'b0;
+    select_index = '0;
+    for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
+      if (eligible[i]) begin
+        select_found = 1'b1;
+        select_index = INDEX_W'(i);
+      end
+    end
+  end
+
+  // Mark entries ahead of the chosen and the first retired entry
+  always_comb begin
+    logic [QUEUE_DEPTH-1:0] chosen_flags;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      chosen_flags[i] = store_q[i].valid && store_q[i].chosen;
+    end
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      below_chosen[i] = !(|(chosen_flags & ((QUEUE_DEPTH)'(2) << i) - 1'b1));
+      below_retired[i] = !(|(retired_flags & ((QUEUE_DEPTH)'(2) << i) - 1'b1));
+      retired_onehot[i] = retired_flags[i] && (i == 0 || below_retired[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH]);
+    end
+  end
+
+  // Compare the probe key with every entry
+  always_ff @(posedge clk) begin
+    if (probe_valid) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        probe_below_q[i] <= store_q[i].valid && (keys[i] <= probe_key);
+        probe_equal_q[i] <= keys[i] == probe_key;
+      end
+    end
+  end
+
+  // Read the launch of the last entry with the probe key
+  // The key compare is registered above, so only a one-hot select and one
+  // subtraction remain in this clock.
+  always_comb begin
+    previous_launch = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      previous_select[i] = probe_below_q[i] && (i == QUEUE_DEPTH - 1 || !probe_below_q[(i + 1) % QUEUE_DEPTH]) && probe_equal_q[i];
+      previous_launch = previous_launch | ({TIME_W{previous_select[i]}} & store_q[i].frame.launch);
+    end
+    previous_later = (|previous_select) && !time_reached(probe_launch, previous_launch);
+    probe_merged_launch = previous_later ? previous_launch : probe_launch;
+  end
+
+  // Pick give-back candidates one clock ahead
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      candidate_q[i] <= store_q[i].valid && !store_q[i].chosen && !store_q[i].retired && !store_q[i].due
+                        && !time_reached(earliest_launch, store_q[i].frame.launch)
+                        && (i == QUEUE_DEPTH - 1 || !store_q[(i + 1) % QUEUE_DEPTH].valid || keys[(i + 1) % QUEUE_DEPTH] != keys[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      candidate_fresh_q <= 1'b0;
+    end else begin
+      candidate_fresh_q <= !shift_now;
+    end
+  end
+
+  // Take the highest-key candidate that is still idle and not due
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      victim_ok[i] = candidate_q[i] && store_q[i].valid && !store_q[i].chosen && !store_q[i].due && !store_q[i].retired;
+    end
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      below_victim[i] = |(victim_ok >> (i + 1));
+      victim_onehot[i] = victim_ok[i] && !below_victim[i];
+    end
+    victim_frame = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      victim_frame = victim_frame | ({$bits(frame_t){victim_onehot[i]}} & store_q[i].frame);
+    end
+  end
+
+  assign victim_found = candidate_fresh_q && (|victim_ok);
+  assign remove_pending = (|retired_flags) && !release_valid_q;
+  assign queued = queued_q;
+
+  // Handover decisions
+  assign choose_now = (state_q == HAND_IDLE) && operational && enable && select_found;
+  assign header_taken = tx_valid && tx_ready && tx_first;
+  assign status_match = (state_q == HAND_WAIT) && (tx_status_tag == sitting_tag_q);
+  assign status_done_now = operational && tx_status_valid && status_match && tx_status_done;
+  assign status_abort_now = operational && tx_status_valid && status_match && !tx_status_done;
+  assign select_beats = payload_beats(store_q[select_index].frame.header.dlc, store_q[select_index].frame.header.fdf);
+
+  // Build the entry being inserted
+  always_comb begin
+    insert_entry.valid = 1'b1;
+    insert_entry.chosen = 1'b0;
+    insert_entry.retired = 1'b0;
+    insert_entry.frame = insert_frame;
+    insert_entry.due = time_reached(now, insert_frame.launch);
+  end
+
+  // Apply flag updates in place
+  always_comb begin
+    store_updated = store_q;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      store_updated[i].due = store_q[i].valid && time_reached(now, store_q[i].frame.launch);
+      if (store_q[i].chosen && status_done_now) begin
+        store_updated[i].chosen = 1'b0;
+        store_updated[i].retired = 1'b1;
+      end
+      if (store_q[i].chosen && status_abort_now) begin
+        store_updated[i].chosen = 1'b0;
+      end
+    end
+    if (choose_now) begin
+      store_updated[select_index].chosen = 1'b1;
+    end
+  end
+
+  // Shift for an insert or a removal
+  assign shift_now = insert_valid || remove_go || victim_take;
+  always_comb begin
+    logic [QUEUE_DEPTH-1:0] keep;
+    store_next = store_updated;
+    keep = victim_take ? below_victim : below_retired;
+    if (insert_valid) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (probe_below_q[i]) begin
+          store_next[i] = store_updated[i];
+        end else if (i == 0 || probe_below_q[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH]) begin
+          store_next[i] = insert_entry;
+        end else begin
+          store_next[i] = store_updated[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH];
+        end
+      end
+    end else if (remove_go || victim_take) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (keep[i]) begin
+          store_next[i] = store_updated[i];
+        end else if (i == QUEUE_DEPTH - 1) begin
+          store_next[i] = store_updated[i];
+          store_next[i].valid = 1'b0;
+        end else begin
+          store_next[i] = store_updated[i + 1];
+        end
+      end
+    end
+  end
+
+  // Store and occupancy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        store_q[i].valid <= 1'b0;
+        store_q[i].due <= 1'b0;
+        store_q[i].chosen <= 1'b0;
+        store_q[i].retired <= 1'b0;
+      end
+      queued_q <= '0;
+    end else begin
+      store_q <= store_next;
+      queued_q <= queued_q + QUEUED_W'(insert_valid) - QUEUED_W'(remove_go || victim_take);
+    end
+  end
+
+  // Hand the removed frame's cells back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+    end else if (remove_go) begin
+      release_valid_q <= 1'b1;
+    end else if (release_ready) begin
+      release_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (remove_go) begin
+      release_count_q <= '0;
+      release_cells_q <= '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (retired_onehot[i]) begin
+          release_count_q <= store_q[i].frame.cell_count;
+          release_cells_q <= store_q[i].frame.cells;
+        end
+      end
+    end
+  end
+
+  assign release_valid = release_valid_q;
+  assign release_count = release_count_q;
+  assign release_cells = release_cells_q;
+
+  // Handover state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= HAND_IDLE;
+      tag_counter_q <= '0;
+      sitting_tag_q <= '0;
+      beat_q <= '0;
+      reads_issued_q <= '0;
+      reads_needed_q <= '0;
+      arrived_q <= '0;
+    end else begin
+      unique case (state_q)
+        HAND_IDLE: begin
+          if (choose_now) begin
+            beat_q <= '0;
+            reads_issued_q <= '0;
+            reads_needed_q <= (select_beats == 5'd0) ? 2'd0 : 2'(((7'(select_beats) + 7'd2) >> 3) + 7'd1);
+            arrived_q <= '0;
+            if (tx_ready) begin
+              state_q <= (select_beats == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
+            end else begin
+              state_q <= HAND_OFFER;
+            end
+          end
+        end
+        HAND_OFFER: begin
+          if (tx_ready) begin
+            state_q <= (beats_q == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
+          end
+        end
+        HAND_PAYLOAD: begin
+          if (tx_valid && tx_ready) begin
+            if (tx_last) begin
+              state_q <= HAND_WAIT;
+            end else begin
+              beat_q <= beat_q + 5'd1;
+            end
+          end
+        end
+        HAND_WAIT: begin
+          if (status_done_now || status_abort_now) begin
+            state_q <= HAND_IDLE;
+          end
+        end
+        default: state_q <= HAND_IDLE;
+      endcase
+      if (header_taken) begin
+        sitting_tag_q <= tag_counter_q;
+        tag_counter_q <= tag_counter_q + 1'b1;
+      end
+      if (read_request_valid && read_request_accept) begin
+        reads_issued_q <= reads_issued_q + 2'd1;
+      end
+      if (read_data_valid) begin
+        arrived_q[read_data_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Capture the chosen frame
+  always_ff @(posedge clk) begin
+    if (choose_now) begin
+      chosen_header_q <= store_q[select_index].frame.header;
+      chosen_cells_q <= store_q[select_index].frame.cells;
+      chosen_key_q <= keys[select_index];
+      beats_q <= select_beats;
+    end
+    if (read_data_valid) begin
+      payload_q[read_data_slot] <= read_data;
+    end
+  end
+
+  // Fetch the payload cells once a frame is chosen
+  assign read_request_valid = (state_q != HAND_IDLE) && (reads_issued_q < reads_needed_q);
+  assign read_request_handle = chosen_cells_q[reads_issued_q];
+  assign read_request_slot = reads_issued_q;
+
+  // Drive the controller
+  assign word_index = beat_q + 5'd3;
+  always_comb begin
+    tx_valid = 1'b0;
+    tx_first = 1'b0;
+    tx_last = 1'b0;
+    tx_data = '0;
+    tx_header = chosen_header_q;
+    tx_tag = tag_counter_q;
+    unique case (state_q)
+      HAND_IDLE: begin
+        tx_valid = choose_now;
+        tx_first = 1'b1;
+        tx_last = select_beats == 5'd0;
+        tx_header = store_q[select_index].frame.header;
+      end
+      HAND_OFFER: begin
+        tx_valid = 1'b1;
+        tx_first = 1'b1;
+        tx_last = beats_q == 5'd0;
+      end
+      HAND_PAYLOAD: begin
+        tx_valid = arrived_q[word_index[4:3]];
+        tx_last = (beat_q + 5'd1) == beats_q;
+        tx_data = payload_q[word_index[4:3]][32*word_index[2:0] +: 32];
+        tx_tag = sitting_tag_q;
+      end
+      default: begin
+        tx_tag = sitting_tag_q;
+      end
+    endcase
+  end
+
+  // Request an abort while a lower ID waits behind the sitting frame
+  always_comb begin
+    abort_condition = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (eligible[i] && below_chosen[i] && keys[i] != chosen_key_q) begin
+        abort_condition = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_request_q <= 1'b0;
+    end else begin
+      abort_request_q <= ((state_q == HAND_PAYLOAD) || (state_q == HAND_WAIT)) && !status_done_now && !status_abort_now && abort_condition;
+    end
+  end
+
+  assign tx_abort_request = abort_request_q;
+
+  // Report status outcomes
+  assign event_frame_out = status_done_now;
+  assign event_abort = status_abort_now;
+  assign event_stale = operational && tx_status_valid && !status_match;
+  assign handover_state = state_q;
+  assign next_tag = tag_counter_q;
+
+endmodule
