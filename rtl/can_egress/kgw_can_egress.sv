@@ -72,6 +72,7 @@ module kgw_can_egress
   logic [NUM_VCS-1:0][1:0] assembly_count_q;
   cell_t [NUM_VCS-1:0][FRAME_CELLS-1:0] assembly_cells_q;
   logic [NUM_VCS-1:0] assembly_take;
+  logic [NUM_VCS-1:0] tail_taken;
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_assembly
     // The source endpoint is not needed once the packet is on this sink
@@ -118,7 +119,6 @@ module kgw_can_egress
   logic arrival_take;
   logic arrival_load;
   logic best_effort_older_q;
-  logic [NUM_VCS-1:0] tail_taken;
   logic pick_vc;
   // Stream and record length are not needed to queue a frame
   // verilator lint_off UNUSEDSIGNAL
@@ -343,228 +343,42 @@ module kgw_can_egress
     end
   end
 
-  // Free engine
+  // Buffer access
   logic [FREE_SOURCES-1:0] free_request;
-  logic [FREE_SOURCES-1:0] free_grant;
-  logic [$clog2(FREE_SOURCES)-1:0] free_grant_index;
-  logic [FREE_SOURCES-1:0][1:0] free_source_count;
-  cell_t [FREE_SOURCES-1:0][FRAME_CELLS-1:0] free_source_cells;
-  logic free_work_valid_q;
-  logic [1:0] free_work_count_q;
-  logic [1:0] free_work_index_q;
-  cell_t [FRAME_CELLS-1:0] free_work_cells_q;
-  logic free_load;
+  logic [FREE_SOURCES-1:0] free_ready;
 
   assign free_request = {bad_valid_q, drop_valid, release_valid};
-  assign free_source_count = {bad_count_q, drop_count, release_count};
-  assign free_source_cells = {bad_cells_q, drop_cells, release_cells};
-  assign free_load = !free_work_valid_q && (|free_request);
-  assign release_ready = free_load ? free_grant[NUM_CAN-1:0] : '0;
-  assign drop_ready = free_load ? free_grant[2*NUM_CAN-1:NUM_CAN] : '0;
-  assign bad_release_ready = free_load && free_grant[2*NUM_CAN];
+  assign release_ready = free_ready[NUM_CAN-1:0];
+  assign drop_ready = free_ready[2*NUM_CAN-1:NUM_CAN];
+  assign bad_release_ready = free_ready[2*NUM_CAN];
 
-  kgw_rr_arb #(
-    .N(FREE_SOURCES)
-  ) u_free_arb (
+  kgw_can_egress_buffer #(
+    .FREE_SOURCES(FREE_SOURCES)
+  ) u_buffer (
     .clk(clk),
     .rst_n(rst_n),
-    .req(free_request),
-    .advance(free_load),
-    .grant(free_grant),
-    .grant_index(free_grant_index)
+    .buffer(buffer),
+    .free_request(free_request),
+    .free_count({bad_count_q, drop_count, release_count}),
+    .free_cells({bad_cells_q, drop_cells, release_cells}),
+    .free_ready(free_ready),
+    .payload_request_valid(payload_request_valid),
+    .payload_request_handle(payload_request_handle),
+    .payload_request_slot(payload_request_slot),
+    .header_request_valid(header_request_valid),
+    .header_request_handle(header_request_handle),
+    .read_accept(read_accept),
+    .read_data_valid(read_data_valid),
+    .read_data_slot(read_slot_out),
+    .link_request_valid(link_request_valid),
+    .link_request_handle(link_request_handle),
+    .link_request_accept(link_request_accept),
+    .link_data_valid(link_data_valid),
+    .job_valid(job_valid),
+    .job_handle(job_handle),
+    .job_next(job_next),
+    .job_ack(job_ack)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_work_valid_q <= 1'b0;
-      free_work_index_q <= '0;
-    end else if (free_load) begin
-      free_work_valid_q <= free_source_count[free_grant_index] != 2'd0;
-      free_work_index_q <= '0;
-    end else if (free_work_valid_q && buffer.free_ready) begin
-      if (free_work_index_q + 2'd1 == free_work_count_q) begin
-        free_work_valid_q <= 1'b0;
-      end
-      free_work_index_q <= free_work_index_q + 2'd1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (free_load) begin
-      free_work_count_q <= free_source_count[free_grant_index];
-      free_work_cells_q <= free_source_cells[free_grant_index];
-    end
-  end
-
-  assign buffer.free_valid = free_work_valid_q;
-  assign buffer.free_handle = free_work_cells_q[free_work_index_q];
-
-  // Cell reads, payload requests first in the index order and held once offered
-  localparam int unsigned READERS = 2 * NUM_CAN;
-  localparam int unsigned READ_INDEX_W = $clog2(READERS);
-  logic [READERS-1:0] read_request;
-  logic header_read;
-  cell_t [READERS-1:0] read_handles;
-  // One-hot grant is not needed beside its index
-  // verilator lint_off UNUSEDSIGNAL
-  logic [READERS-1:0] read_grant;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [$clog2(READERS)-1:0] read_grant_index;
-  logic [$clog2(READERS)-1:0] read_index;
-  logic read_lock_q;
-  logic [$clog2(READERS)-1:0] read_lock_index_q;
-  logic [2:0] flight_valid_q;
-  logic [2:0][$clog2(NUM_CAN)-1:0] flight_channel_q;
-  logic [2:0][1:0] flight_slot_q;
-
-  assign read_request = {header_request_valid, payload_request_valid};
-  assign read_handles = {header_request_handle, payload_request_handle};
-
-  kgw_rr_arb #(
-    .N(READERS)
-  ) u_read_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .req(read_request),
-    .advance(buffer.read_valid && buffer.read_ready),
-    .grant(read_grant),
-    .grant_index(read_grant_index)
-  );
-
-  assign read_index = read_lock_q ? read_lock_index_q : read_grant_index;
-  assign header_read = read_index >= READ_INDEX_W'(NUM_CAN);
-  assign buffer.read_valid = |read_request;
-  assign buffer.read_handle = read_handles[read_index];
-  always_comb begin
-    read_accept = '0;
-    if (buffer.read_valid && buffer.read_ready) begin
-      read_accept[read_index] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_lock_q <= 1'b0;
-      read_lock_index_q <= '0;
-      flight_valid_q <= '0;
-    end else begin
-      read_lock_q <= buffer.read_valid && !buffer.read_ready;
-      read_lock_index_q <= read_index;
-      flight_valid_q <= {flight_valid_q[1:0], buffer.read_valid && buffer.read_ready};
-    end
-    flight_channel_q <= {flight_channel_q[1:0], header_read ? 3'(read_index - READ_INDEX_W'(NUM_CAN)) : 3'(read_index)};
-    flight_slot_q <= {flight_slot_q[1:0], header_read ? 2'd3 : payload_request_slot[read_index[2:0]]};
-  end
-
-  assign read_slot_out = flight_slot_q[2];
-  always_comb begin
-    read_data_valid = '0;
-    if (flight_valid_q[2] && buffer.read_resp_valid) begin
-      read_data_valid[flight_channel_q[2]] = 1'b1;
-    end
-  end
-
-  // Link reads, held once offered
-  // One-hot grant is not needed beside its index
-  // verilator lint_off UNUSEDSIGNAL
-  logic [NUM_CAN-1:0] link_grant;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [$clog2(NUM_CAN)-1:0] link_grant_index;
-  logic [$clog2(NUM_CAN)-1:0] link_index;
-  logic link_lock_q;
-  logic [$clog2(NUM_CAN)-1:0] link_lock_index_q;
-  logic [2:0] link_flight_valid_q;
-  logic [2:0][$clog2(NUM_CAN)-1:0] link_flight_channel_q;
-
-  kgw_rr_arb #(
-    .N(NUM_CAN)
-  ) u_link_read_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .req(link_request_valid),
-    .advance(buffer.link_read_valid && buffer.link_read_ready),
-    .grant(link_grant),
-    .grant_index(link_grant_index)
-  );
-
-  assign link_index = link_lock_q ? link_lock_index_q : link_grant_index;
-  assign buffer.link_read_valid = |link_request_valid;
-  assign buffer.link_read_handle = link_request_handle[link_index];
-  always_comb begin
-    link_request_accept = '0;
-    if (buffer.link_read_valid && buffer.link_read_ready) begin
-      link_request_accept[link_index] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_lock_q <= 1'b0;
-      link_lock_index_q <= '0;
-      link_flight_valid_q <= '0;
-    end else begin
-      link_lock_q <= buffer.link_read_valid && !buffer.link_read_ready;
-      link_lock_index_q <= link_index;
-      link_flight_valid_q <= {link_flight_valid_q[1:0], buffer.link_read_valid && buffer.link_read_ready};
-    end
-    link_flight_channel_q <= {link_flight_channel_q[1:0], link_index};
-  end
-
-  always_comb begin
-    link_data_valid = '0;
-    if (link_flight_valid_q[2] && buffer.link_resp_valid) begin
-      link_data_valid[link_flight_channel_q[2]] = 1'b1;
-    end
-  end
-
-  // Link writes, held once offered
-  // One-hot grant is not needed beside its index
-  // verilator lint_off UNUSEDSIGNAL
-  logic [NUM_CAN-1:0] job_grant;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [$clog2(NUM_CAN)-1:0] job_grant_index;
-  logic [$clog2(NUM_CAN)-1:0] job_index;
-  logic job_lock_q;
-  logic [$clog2(NUM_CAN)-1:0] job_lock_index_q;
-
-  kgw_rr_arb #(
-    .N(NUM_CAN)
-  ) u_link_write_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .req(job_valid),
-    .advance(buffer.link_write_valid && buffer.link_write_ready),
-    .grant(job_grant),
-    .grant_index(job_grant_index)
-  );
-
-  assign job_index = job_lock_q ? job_lock_index_q : job_grant_index;
-  assign buffer.link_write_valid = |job_valid;
-  assign buffer.link_write_handle = job_handle[job_index];
-  assign buffer.link_write_next = job_next[job_index];
-  always_comb begin
-    job_ack = '0;
-    if (buffer.link_write_valid && buffer.link_write_ready) begin
-      job_ack[job_index] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_lock_q <= 1'b0;
-      job_lock_index_q <= '0;
-    end else begin
-      job_lock_q <= buffer.link_write_valid && !buffer.link_write_ready;
-      job_lock_index_q <= job_index;
-    end
-  end
-
-  // Unused buffer operations
-  assign buffer.alloc_valid = 1'b0;
-  assign buffer.alloc_account = '0;
-  assign buffer.write_valid = 1'b0;
-  assign buffer.write_handle = '0;
-  assign buffer.write_data = '0;
 
   // Collect events
   always_comb begin

@@ -95,6 +95,7 @@ module kgw_can_egress_backlog
   cell_t [FRAME_CELLS:0] chain_q;
   logic fetch_restart;
   logic fetch_done;
+  logic link_request_q;
   logic link_hazard;
 
   // Look up the filter entry of the probe over two clocks
@@ -312,7 +313,6 @@ module kgw_can_egress_backlog
 
   // A presented read stays until taken, so the next link read is registered first
   logic link_start;
-  logic link_request_q;
   cell_t link_request_handle_q;
 
   assign link_start = (fetch_state_q == FETCH_WAIT) && !link_request_q && !link_outstanding_q && !link_hazard
