@@ -46,7 +46,8 @@ package kgw_ref_pkg;
     DROP_TRUNCATED = 18,
     DROP_OVERSIZE = 19,
     DROP_NO_HOST = 20,
-    DROP_LATE = 21
+    DROP_LATE = 21,
+    DROP_LAUNCH_RANGE = 22
   } drop_reason_e;
 
   typedef enum int {
@@ -587,20 +588,29 @@ package kgw_ref_pkg;
     int       destination;
     bit [29:0] key;
     longint   arrival_ns;
+    longint   queued_ns;
     longint   serial;
+    bit       queued;
     bit       in_controller;
     bit       delivered;
   endclass
 
+  // CAN egress for local forwards: a 32-entry queue per channel and a backlog up to its limit behind it
   class ref_can_egress;
+    localparam int QUEUE_ENTRIES = 32;
+
     ref_forward_entry held[NUM_CAN][$];
-    int               backlog_cap[NUM_CAN] = '{64, 64, 64, 64, 64, 64};
+    int               backlog_cap[NUM_CAN] = '{96, 96, 96, 96, 96, 96};
     int               delivered[NUM_CAN];
     int               dropped[NUM_CAN];
     int               arrivals;
 
-    // A frame reaches the store at most this long after its handover; later frames are not yet known there
+    // A frame reaches the queue at most this long after its handover or its refill; later frames are not yet
+    // known there
     longint           arrival_max_ns = 3000;
+
+    // Time of the latest status, which is when a backlog frame takes the freed entry
+    longint           now_ns;
 
     // ID order key {base, IDE, extension}
     function bit [29:0] order_key(bit ide, bit [28:0] id);
@@ -608,13 +618,36 @@ package kgw_ref_pkg;
       return {id[10:0], 1'b0, 18'b0};
     endfunction
 
+    function int queued_count(int channel);
+      int count = 0;
+      foreach (held[channel][i]) if (held[channel][i].queued) count++;
+      return count;
+    endfunction
+
+    // A local forward is due on arrival, so backlog frames enter the queue in arrival order
+    function void refill(int channel);
+      foreach (held[channel][i]) begin
+        if (queued_count(channel) >= QUEUE_ENTRIES) return;
+        if (!held[channel][i].queued) begin
+          held[channel][i].queued = 1'b1;
+          held[channel][i].queued_ns = now_ns;
+        end
+      end
+    endfunction
+
     // One copy per destination of an accepted frame; returns the channels whose copy is dropped
     function bit [5:0] forward(ref_frame frame);
       bit [5:0] drops = '0;
       for (int c = 0; c < NUM_CAN; c++) begin
         ref_forward_entry entry;
+        bit [29:0] key;
+        bit behind = 1'b0;
+        int backlog;
         if (!frame.forward_mask[c]) continue;
-        if (held[c].size() >= backlog_cap[c]) begin
+        key = order_key(frame.ide, frame.id);
+        foreach (held[c][i]) if (!held[c][i].queued && held[c][i].key == key) behind = 1'b1;
+        backlog = held[c].size() - queued_count(c);
+        if ((queued_count(c) >= QUEUE_ENTRIES || behind) && backlog >= backlog_cap[c]) begin
           drops[c] = 1'b1;
           dropped[c]++;
           continue;
@@ -622,9 +655,11 @@ package kgw_ref_pkg;
         entry = new();
         entry.frame = frame;
         entry.destination = c;
-        entry.key = order_key(frame.ide, frame.id);
+        entry.key = key;
         entry.arrival_ns = frame.handover_ns;
+        entry.queued_ns = frame.handover_ns;
         entry.serial = arrivals++;
+        entry.queued = (queued_count(c) < QUEUE_ENTRIES) && !behind;
         held[c].push_back(entry);
       end
       return drops;
@@ -663,21 +698,23 @@ package kgw_ref_pkg;
         return null;
       end
 
-      // A lower key that was surely in the store when the header was offered must have gone first
+      // A lower key that was surely in the queue when the header was offered must have gone first
       foreach (held[channel][i]) begin
         ref_forward_entry other = held[channel][i];
-        if (other.in_controller || other.key >= key) continue;
-        if (other.arrival_ns + arrival_max_ns < offer_ns) begin
-          problem = $sformatf("ID 0x%0h offered at %0d ns ahead of %s, held since %0d ns", id, offer_ns,
-                              other.frame.describe(), other.arrival_ns);
+        if (other.in_controller || !other.queued || other.key >= key) continue;
+        if (other.queued_ns + arrival_max_ns < offer_ns) begin
+          problem = $sformatf("ID 0x%0h offered at %0d ns ahead of %s, queued since %0d ns", id, offer_ns,
+                              other.frame.describe(), other.queued_ns);
           return null;
         end
       end
       held[channel][found].in_controller = 1'b1;
+      held[channel][found].queued = 1'b1;
       return held[channel][found];
     endfunction
 
-    // Status of a handed-over frame: done leaves the store, abort competes again
+    // Status of a handed-over frame: done leaves the queue and a backlog frame takes its entry, abort competes
+    // again
     function void status(ref_forward_entry entry, bit done);
       entry.in_controller = 1'b0;
       if (!done) return;
@@ -689,6 +726,7 @@ package kgw_ref_pkg;
           break;
         end
       end
+      refill(entry.destination);
     endfunction
 
     function int held_count(int channel);

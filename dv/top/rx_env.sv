@@ -255,7 +255,9 @@ task automatic rx_drain(longint limit_ns);
   end
   error($sformatf("%0d frames still held by CAN egress after %0d ns", rx.held(), limit_ns));
   for (int c = 0; c < CHANNELS; c++) begin
-    foreach (rx.store[c][i]) $display("tb: still held: %s eligible %0d", rx.store[c][i].describe(), rx.store[c][i].eligible);
+    foreach (rx.queue[c][i]) $display("tb: still queued: %s eligible %0d", rx.queue[c][i].describe(), rx.queue[c][i].eligible);
+    foreach (rx.backlog[c][i]) $display("tb: still in the backlog: %s eligible %0d", rx.backlog[c][i].describe(),
+                                        rx.backlog[c][i].eligible);
   end
 endtask
 
@@ -272,9 +274,9 @@ endtask
 
 task automatic rx_check_counters(int streams[$]);
   int compared = 0;
-  int stream_ids[$] = '{32, 34, 35, 36, 37, 38, 39, 40, 41, 4, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18};
+  int stream_ids[$] = '{32, 34, 35, 36, 37, 38, 39, 40, 41, 4, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 22};
   int channel_ids[$] = '{33, 42, 43, 44, 4, 7};
-  int port_ids[$] = '{32, 4, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 20};
+  int port_ids[$] = '{32, 4, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 20, 22};
   bit [31:0] value;
   rx.settle_timeouts(rx_monotonic);
   foreach (streams[i]) foreach (stream_ids[k]) rx_compare(kgw_rx_pkg::SET_STREAM, streams[i], stream_ids[k], compared);
@@ -374,6 +376,16 @@ function automatic bit rx_same_host_bytes(byte unsigned a[$], byte unsigned b[$]
   foreach (a[i]) if (a[i] != b[i]) return 1'b0;
   return 1'b1;
 endfunction
+
+// Deterministic CAN egress over every frame delivered so far
+task automatic rx_acceptance(string label);
+  int frames;
+  int at_launch;
+  int pairs;
+  int late_offers = rx.acceptance(label, frames, at_launch, pairs);
+  if (late_offers != 0) error($sformatf("%s: %0d of %0d frames reached the controller after their bound", label, late_offers, frames));
+  if (frames == 0) error($sformatf("%s: no frame reached a controller", label));
+endtask
 
 // Fold the model's findings into the test result
 task automatic rx_finish();

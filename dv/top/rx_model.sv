@@ -36,6 +36,21 @@ package kgw_rx_pkg;
   localparam longint ENTRY_WINDOW_NS = 4000;
   localparam longint ENTRY_WINDOW_PER_RECORD_NS = 30;
 
+  // CAN egress queue and backlog
+  localparam int QUEUE_ENTRIES = 32;
+  localparam int BACKLOG_LIMIT_RESET = 96;
+  localparam longint LAUNCH_AHEAD_NS = 64'h7FFF_FFFF;
+  localparam longint LAUNCH_BEHIND_NS = 64'h4000_0000;
+
+  // A frame refilled from the backlog is surely in the queue this many clocks after its entry freed. The
+  // earliest backlog list takes a queue entry by exchange once its launch is less than EXCHANGE_AHEAD_NS ahead.
+  localparam int REFILL_CLOCKS = 12;
+  localparam int EXCHANGE_AHEAD_NS = 4096;
+  localparam int BACKLOG_LISTS = 8;
+
+  // Clocks from a container's last beat to the end of its first pass, before the per-record and per-cell time
+  localparam int FIRST_PASS_CLOCKS = 150;
+
   typedef enum int {
     FRER_PASS = 0,
     FRER_DISCARD = 1,
@@ -59,6 +74,11 @@ package kgw_rx_pkg;
   // ID order key {base, IDE, extension}
   function automatic bit [29:0] order_key(bit ide, bit [28:0] id);
     return ide ? {id[28:18], 1'b1, id[17:0]} : {id[10:0], 1'b0, 18'b0};
+  endfunction
+
+  // Index of the backlog filter
+  function automatic bit [3:0] key_hash(bit [29:0] key);
+    return key[3:0] ^ key[7:4] ^ key[11:8] ^ key[15:12] ^ key[19:16] ^ key[23:20] ^ key[27:24] ^ {2'b00, key[29:28]};
   endfunction
 
   // Counters by set, index and id
@@ -327,50 +347,57 @@ package kgw_rx_pkg;
     endfunction
   endclass
 
-  // How a copy came out of a step that met it on its way to CAN egress
+  // How the offer of a frame was timed
   typedef enum int {
-    STEP_NOT_MET = 0,
-    STEP_ADDED = 1,
-    STEP_NOT_ADDED = 2,
-    STEP_EITHER = 3
-  } step_taken_e;
+    OFFER_UNTIMED = 0,
+    OFFER_AT_LAUNCH = 1,
+    OFFER_AFTER_STATUS = 2,
+    OFFER_ON_ARRIVAL = 3
+  } offer_timing_e;
 
-  // One frame held by CAN egress
+  // One frame held by CAN egress, in its queue or its backlog
   class rx_tx_entry;
-    int           channel;
-    int           stream;
-    bit [28:0]    id;
-    bit           ide;
-    bit           fdf;
-    bit           brs;
-    bit           esi;
-    bit [3:0]     dlc;
-    byte unsigned data[$];
-    bit [29:0]    key;
-    bit [31:0]    own_launch;
-    bit [31:0]    launch;
-    bit           eligible;
-    bit           late;
-    longint       certain_ns;
-    longint       eligible_clock = -1;
-    int           serial;
-    int           cell_kinds[$];
-    int           offers;
-    bit           local_forward;
-    longint       offer_ns = -1;
-    longint       idle_ns = -1;
+    int            channel;
+    int            stream;
+    int            container;
+    bit [28:0]     id;
+    bit            ide;
+    bit            fdf;
+    bit            brs;
+    bit            esi;
+    bit [3:0]      dlc;
+    byte unsigned  data[$];
+    bit [29:0]     key;
+    int            serial;
+    int            cell_kinds[$];
+    bit            local_forward;
+    bit            late;
 
-    // A step that met the copy before it surely reached CAN egress may have been added or not: launch then
-    // holds the stepped time and other_launch the unstepped one until the handover shows which was taken
-    bit           step_open;
-    bit [31:0]    other_launch;
-    bit           possible;
-    longint       possible_clock = -1;
-    step_taken_e  step_taken = STEP_NOT_MET;
+    // Launch times in the monotonic count
+    bit [31:0]     own_launch;
+    bit [31:0]     launch;
+
+    // Queue or backlog, the clock from which a queued frame is surely there, and the place in its backlog list
+    bit            queued;
+    longint        queued_clock = -1;
+    longint        order;
+
+    // Clocks of arrival (earliest and latest), eligibility, offer and status
+    longint        arrival_clock;
+    longint        certain_clock;
+    bit            eligible;
+    longint        eligible_clock = -1;
+    int            offers;
+    longint        offer_clock = -1;
+    longint        expected_clock = -1;
+    offer_timing_e timing;
+    longint        done_clock = -1;
+    longint        offer_ns = -1;
+    longint        idle_ns = -1;
 
     function string describe();
-      return $sformatf("ch%0d #%0d id 0x%0h%s %s dlc %0d launch %0d", channel, serial, id, ide ? "x" : "",
-                       fdf ? "fd" : "classic", dlc, launch);
+      return $sformatf("ch%0d #%0d id 0x%0h%s %s dlc %0d launch %0d%s", channel, serial, id, ide ? "x" : "",
+                       fdf ? "fd" : "classic", dlc, launch, local_forward ? " local" : "");
     endfunction
 
     function int words();
@@ -429,12 +456,18 @@ package kgw_rx_pkg;
     longint        copies_queued;
     longint        copies_refused;
     longint        late_count;
-    int            backlog_cap[NUM_CAN];
+    int            backlog_limit[NUM_CAN];
     bit [5:0]      channel_enable;
     longint        enabled_since[NUM_CAN];
 
-    // CAN egress store and handover per channel
-    rx_tx_entry    store[NUM_CAN][$];
+    // CAN egress queue, backlog and handover per channel
+    rx_tx_entry    queue[NUM_CAN][$];
+    rx_tx_entry    backlog[NUM_CAN][$];
+    int            filter_count[NUM_CAN][16];
+    bit [31:0]     filter_launch[NUM_CAN][16];
+    longint        head_order;
+    longint        tail_order;
+    int            tx_queue_full[NUM_CAN];
     handover_e     state[NUM_CAN];
     rx_tx_entry    current[NUM_CAN];
     int            words_left[NUM_CAN];
@@ -444,12 +477,15 @@ package kgw_rx_pkg;
     longint        idle_since_ns[NUM_CAN];
     longint        lower_since[NUM_CAN];
     bit            abort_previous[NUM_CAN];
+    bit            abort_missed[NUM_CAN];
     longint        clock;
     bit [31:0]     time_now;
-    bit [31:0]     time_previous;
+    bit [31:0]     monotonic_now;
+    bit [31:0]     step_total;
     bit            time_started;
     bit            operational;
-    longint        now_previous;
+    longint        pass_pending_until;
+    int            container_count;
 
     // Results and what the tests look at
     int            errors;
@@ -459,6 +495,13 @@ package kgw_rx_pkg;
     rx_tx_entry    unpacked[int][$];
     rx_received    to_host[$];
     int            offers_timed;
+    int            offers_at_launch;
+    int            offers_after_status;
+    int            offers_on_arrival;
+    int            same_id_checked;
+    int            queue_resyncs;
+    int            given_back;
+    int            backlog_entered;
     int            aborts_seen[NUM_CAN];
     int            frer_verdicts[3];
     int            verbose = 1;
@@ -481,10 +524,12 @@ package kgw_rx_pkg;
       copies_refused = 0;
       late_count = 0;
       channel_enable = 6'h3F;
-      foreach (backlog_cap[c]) backlog_cap[c] = 64;
+      foreach (backlog_limit[c]) backlog_limit[c] = BACKLOG_LIMIT_RESET;
       foreach (enabled_since[c]) enabled_since[c] = clock;
-      foreach (store[c]) begin
-        store[c].delete();
+      foreach (queue[c]) begin
+        queue[c].delete();
+        backlog[c].delete();
+        foreach (filter_count[c][h]) filter_count[c][h] = 0;
         state[c] = HANDOVER_IDLE;
         current[c] = null;
         next_tag[c] = '0;
@@ -492,9 +537,11 @@ package kgw_rx_pkg;
         idle_since_ns[c] = 0;
         lower_since[c] = -1;
         abort_previous[c] = 1'b0;
+        abort_missed[c] = 1'b0;
       end
       time_started = 1'b0;
       operational = 1'b0;
+      pass_pending_until = -1;
     endfunction
 
     function void error(string what);
@@ -749,14 +796,27 @@ package kgw_rx_pkg;
       int records;
       int reason = check_container(frame.data, records);
       rx_map_entry entry = map[stream];
-      bit [31:0] container_time = {frame.data[36], frame.data[37], frame.data[38], frame.data[39]};
+      longint container_time = 0;
+      longint difference;
       int position = CONTAINER_HEADER_BYTES;
       int record_bytes;
-      longint window_ns;
+      int cells = cells_of(frame.data.size());
+      int copies = 0;
+      bit late;
+      bit [31:0] launch;
+      longint window_clocks;
       if (reason < 0) begin
         unsure($sformatf("container of %0d bytes, shorter than its header", frame.data.size()));
         return;
       end
+      for (int k = 32; k < 40; k++) container_time = (container_time << 8) | longint'(frame.data[k]);
+
+      // Launch in the monotonic count, from the distance to the linear time at the first pass
+      difference = container_time + longint'(entry.latency_ns) - frame.end_ns;
+      if (reason == DROP_NONE && (difference > LAUNCH_AHEAD_NS || difference < -LAUNCH_BEHIND_NS)) begin
+        reason = DROP_LAUNCH_RANGE;
+      end
+      note_first_pass(records, cells);
       if (reason != DROP_NONE) begin
         containers_discarded++;
         counters.add(SET_STREAM, stream, reason);
@@ -770,7 +830,14 @@ package kgw_rx_pkg;
       counters.add(SET_PORT, frame.port, STAT_FRAMES_IN);
       record_bytes = {frame.data[28], frame.data[29]};
       if (!entry.enable || entry.channel_mask == 0 || record_bytes == 0) return;
-      window_ns = ENTRY_WINDOW_NS + ENTRY_WINDOW_PER_RECORD_NS * records;
+      late = (difference < 0);
+      launch = 32'(frame.end_ns) - step_total + 32'(difference);
+      window_clocks = (ENTRY_WINDOW_NS + ENTRY_WINDOW_PER_RECORD_NS * records) / CLOCK_NS;
+      if (!late && difference < ENTRY_WINDOW_NS + ENTRY_WINDOW_PER_RECORD_NS * records) begin
+        unsure($sformatf("launch of stream %0d container %0d is %0d ns after its last beat, inside the entry window",
+                         stream, frame.sequence_number, difference));
+      end
+      container_count++;
       for (int r = 0; r < records; r++) begin
         int n = frame.data[position];
         for (int c = 0; c < NUM_CAN; c++) begin
@@ -779,6 +846,7 @@ package kgw_rx_pkg;
           copy = new();
           copy.channel = c;
           copy.stream = stream;
+          copy.container = container_count;
           copy.ide = frame.data[position+1][4];
           copy.fdf = frame.data[position+1][3];
           copy.brs = frame.data[position+1][2];
@@ -787,7 +855,8 @@ package kgw_rx_pkg;
           copy.id = 29'({frame.data[position+4], frame.data[position+5], frame.data[position+6],
                          frame.data[position+7]});
           for (int k = 0; k < dlc_length(copy.fdf, copy.dlc); k++) copy.data.push_back(frame.data[position+12+k]);
-          copy.own_launch = container_time + entry.latency_ns;
+          copy.own_launch = launch;
+          copy.late = late;
           unpacked[stream].push_back(copy);
           if (!buffer.allocate_frame(stream, cells_of(n), copy.cell_kinds)) begin
             copies_refused++;
@@ -796,14 +865,29 @@ package kgw_rx_pkg;
             continue;
           end
           copies_queued++;
-          enqueue(copy, frame.end_ns, window_ns);
+          copies++;
+          enqueue(copy, window_clocks);
         end
         position += n;
       end
+      note($sformatf("stream %0d container %0d: %0d copies launching %0d ns %s their container's last beat", stream,
+                     frame.sequence_number, copies, late ? -difference : difference, late ? "before" : "after"));
     endfunction
 
-    // A local forward from CAN ingress takes its launch time when it reaches CAN egress, at most window_ns
-    // after its handover, and is never late
+    // The first pass of a container ends some time after its last beat, later when the unpacker is still busy
+    // with the one before. A step until then may or may not be taken into the container's launch.
+    function void note_first_pass(int records, int cells);
+      longint start = (pass_pending_until > clock) ? pass_pending_until : clock;
+      pass_pending_until = start + FIRST_PASS_CLOCKS + 2 * records + 6 * cells;
+    endfunction
+
+    // A test that has seen the unpacker in its second pass declares every first pass done
+    function void first_passes_done();
+      pass_pending_until = clock;
+    endfunction
+
+    // A local forward from CAN ingress is eligible when it reaches CAN egress, at most window_ns after its
+    // handover, and is never late
     function void forward_local(ref_frame frame, int c, longint window_ns);
       rx_tx_entry copy = new();
       copy.channel = c;
@@ -816,97 +900,213 @@ package kgw_rx_pkg;
       copy.esi = frame.esi;
       copy.dlc = frame.dlc;
       copy.data = frame.data;
-      copy.own_launch = 32'(frame.handover_ns);
+      copy.own_launch = 32'(frame.handover_ns) - step_total;
       if (!buffer.allocate_frame(copy.stream, cells_of(frame.record_length()), copy.cell_kinds)) begin
         unsure($sformatf("local forward %s for channel %0d meets a full account", frame.describe(), c));
         return;
       end
-      enqueue(copy, frame.handover_ns, window_ns);
+      enqueue(copy, window_ns / CLOCK_NS);
     endfunction
 
-    // CAN egress intake of one copy
-    function void enqueue(rx_tx_entry copy, longint arrival_ns, longint window_ns);
+    // Latest queued entry of a key
+    function rx_tx_entry last_queued(int c, bit [29:0] key);
+      rx_tx_entry last;
+      foreach (queue[c][i]) if (queue[c][i].key == key && (last == null || queue[c][i].serial > last.serial)) last = queue[c][i];
+      return last;
+    endfunction
+
+    // Backlog lists: the frames of one launch time, in their order field
+    function int lists_in_use(int c);
+      int seen[bit [31:0]];
+      foreach (backlog[c][i]) seen[backlog[c][i].launch] = 1;
+      return seen.size();
+    endfunction
+
+    function bit list_exists(int c, bit [31:0] launch);
+      foreach (backlog[c][i]) if (backlog[c][i].launch == launch) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Latest list launch time already reached, if any
+    function bit latest_reached_list(int c, output bit [31:0] launch);
+      bit found = 1'b0;
+      foreach (backlog[c][i]) begin
+        bit [31:0] candidate = backlog[c][i].launch;
+        if (!time_reached(monotonic_now, candidate)) continue;
+        if (!found || $signed(candidate - launch) > 0) launch = candidate;
+        found = 1'b1;
+      end
+      return found;
+    endfunction
+
+    // Place a frame in the backlog by the list rules; 0 when no list can take it
+    function bit join_backlog(int c, rx_tx_entry entry, bit given_back);
+      int h = int'(key_hash(entry.key));
+      bit [31:0] launch = entry.launch;
+      bit [31:0] reached_list;
+      if (!given_back && filter_count[c][h] != 0 && !time_reached(launch, filter_launch[c][h])) launch = filter_launch[c][h];
+      if (!given_back && time_reached(monotonic_now, launch) && latest_reached_list(c, reached_list)) begin
+        launch = reached_list;
+      end else if (!list_exists(c, launch) && lists_in_use(c) >= BACKLOG_LISTS) begin
+        return 1'b0;
+      end
+      if (launch != entry.launch) begin
+        entry.launch = launch;
+        entry.eligible = 1'b0;
+        entry.eligible_clock = -1;
+      end
+      if (given_back) begin
+        head_order--;
+        entry.order = head_order;
+      end else begin
+        tail_order++;
+        entry.order = tail_order;
+      end
+      entry.queued = 1'b0;
+      if (filter_count[c][h] == 0 || !time_reached(filter_launch[c][h], launch)) filter_launch[c][h] = launch;
+      filter_count[c][h]++;
+      backlog[c].push_back(entry);
+      return 1'b1;
+    endfunction
+
+    // Enter the queue behind the queued frames of the same key, with the later launch time
+    function void enter_queue(int c, rx_tx_entry entry, longint settled_clock);
+      rx_tx_entry last = last_queued(c, entry.key);
+      if (last != null && !time_reached(entry.launch, last.launch)) begin
+        entry.launch = last.launch;
+        entry.eligible = 1'b0;
+        entry.eligible_clock = -1;
+      end
+      entry.queued = 1'b1;
+      entry.queued_clock = settled_clock;
+      queue[c].push_back(entry);
+    endfunction
+
+    // CAN egress intake of one copy: late count, then queue, or backlog below its limit
+    function void enqueue(rx_tx_entry copy, longint window_clocks);
       int c = copy.channel;
-      bit [31:0] arrival = 32'(arrival_ns);
-      bit [31:0] settled = 32'(arrival_ns + window_ns);
+      rx_tx_entry last;
       copy.key = order_key(copy.ide, copy.id);
       copy.serial = serial++;
-      copy.certain_ns = arrival_ns + window_ns;
-      if (store[c].size() >= backlog_cap[c]) begin
-        counters.add(SET_CHANNEL, c, DROP_TX_QUEUE_FULL);
-        buffer.release_frame(copy.stream, copy.cell_kinds);
-        note($sformatf("%s dropped, transmit queue full", copy.describe()));
-        return;
+      copy.arrival_clock = clock;
+      copy.certain_clock = clock + window_clocks;
+      last = last_queued(c, copy.key);
+      foreach (backlog[c][i]) if (backlog[c][i].key == copy.key && (last == null || backlog[c][i].serial > last.serial)) last = backlog[c][i];
+
+      // Copies of one container come in order, but a local forward and a copy meet in any order
+      if (last != null && last.local_forward != copy.local_forward && last.certain_clock > clock) begin
+        unsure($sformatf("%s and %s reach CAN egress in either order", last.describe(), copy.describe()));
       end
-      if (copy.local_forward) begin
-        copy.late = 1'b0;
-      end else if (time_reached(arrival, copy.own_launch)) begin
-        copy.late = 1'b1;
-      end else if (time_reached(settled, copy.own_launch)) begin
-        unsure($sformatf("launch time %0d of %s falls within the entry window", copy.own_launch, copy.describe()));
-      end
+      if (copy.local_forward) copy.late = 1'b0;
       if (copy.late) begin
         late_count++;
         counters.add(SET_CHANNEL, c, STAT_LATE);
       end
       copy.launch = copy.own_launch;
-      for (int i = store[c].size() - 1; i >= 0; i--) begin
-        if (store[c][i].key == copy.key) begin
-          if (!time_reached(copy.launch, store[c][i].launch)) copy.launch = store[c][i].launch;
-          break;
-        end
+      if (queue[c].size() < QUEUE_ENTRIES && backlog[c].size() == 0) begin
+        enter_queue(c, copy, copy.certain_clock);
+        return;
       end
-      store[c].push_back(copy);
+      begin
+        rx_tx_entry same = last_queued(c, copy.key);
+        if (same != null && !time_reached(copy.launch, same.launch)) copy.launch = same.launch;
+      end
+      if (backlog[c].size() >= backlog_limit[c] || !join_backlog(c, copy, 1'b0)) begin
+        counters.add(SET_CHANNEL, c, DROP_TX_QUEUE_FULL);
+        buffer.release_frame(copy.stream, copy.cell_kinds);
+        tx_queue_full[c]++;
+        note($sformatf("%s dropped, backlog of channel %0d holds %0d frames in %0d lists", copy.describe(), c,
+                       backlog[c].size(), lists_in_use(c)));
+        return;
+      end
+      backlog_entered++;
     endfunction
 
-    // A launch reached in the previous clock's time makes a copy eligible; for a copy with two launches, the
-    // first one makes it possible and the second one eligible
+    // A launch reached in the previous clock's monotonic count makes a frame due
     function void reach_launch(rx_tx_entry entry);
-      bit reached;
-      bit other;
       if (entry.eligible) return;
-      reached = time_reached(time_now, entry.launch);
-      other = entry.step_open && time_reached(time_now, entry.other_launch);
-      if ((reached || other) && entry.step_open && !entry.possible) begin
-        entry.possible = 1'b1;
-        entry.possible_clock = clock;
-      end
-      if (reached && (!entry.step_open || other)) begin
+      if (time_reached(monotonic_now, entry.launch)) begin
         entry.eligible = 1'b1;
         entry.eligible_clock = clock;
-        if (entry.step_open) entry.possible = 1'b0;
       end
     endfunction
 
-    // The handover shows that a copy with two launches took the earlier one
-    function void take_earlier(rx_tx_entry entry);
-      bit stepped_first = $signed(entry.launch - entry.other_launch) < 0;
-      entry.step_taken = stepped_first ? STEP_ADDED : STEP_NOT_ADDED;
-      if (entry.step_taken == STEP_NOT_ADDED) entry.launch = entry.other_launch;
-      entry.step_open = 1'b0;
-      entry.possible = 1'b0;
-      entry.eligible = 1'b1;
-      entry.eligible_clock = entry.possible_clock;
+    // Backlog frame that leaves next: the earliest list, from its head
+    function int backlog_head(int c);
+      int best = -1;
+      foreach (backlog[c][i]) begin
+        if (best < 0) best = i;
+        else if ($signed(backlog[c][i].launch - backlog[c][best].launch) < 0) best = i;
+        else if (backlog[c][i].launch == backlog[c][best].launch && backlog[c][i].order < backlog[c][best].order) best = i;
+      end
+      return best;
     endfunction
 
-    // The handover shows that a copy with two launches did not take the earlier one
-    function void take_later(rx_tx_entry entry);
-      bit stepped_first = $signed(entry.launch - entry.other_launch) < 0;
-      entry.step_taken = stepped_first ? STEP_NOT_ADDED : STEP_ADDED;
-      if (entry.step_taken == STEP_NOT_ADDED) entry.launch = entry.other_launch;
-      entry.step_open = 1'b0;
-      entry.possible = 1'b0;
+    function void leave_backlog(int c, int index);
+      int h = int'(key_hash(backlog[c][index].key));
+      filter_count[c][h]--;
+      backlog[c].delete(index);
     endfunction
 
-    // Lowest eligible entry in ID order and arrival order; certain_only skips entries that may not have
-    // reached the block yet
-    function rx_tx_entry first_eligible(int c, bit certain_only, longint now_ns, rx_tx_entry except = null);
+    // Queue entry given back for the earliest list: not due, not in the controller, launching strictly after
+    // that list and the last queued entry of its key; the highest key is taken
+    function int give_back_choice(int c, bit [31:0] list_launch);
+      int best = -1;
+      foreach (queue[c][i]) begin
+        rx_tx_entry entry = queue[c][i];
+        if (entry.eligible || entry == current[c] || $signed(entry.launch - list_launch) <= 0) continue;
+        if (last_queued(c, entry.key) != entry) continue;
+        if (best < 0 || entry.key > queue[c][best].key) best = i;
+      end
+      return best;
+    endfunction
+
+    // Refill the queue from the backlog, and exchange a not yet due entry for a frame of the earliest list
+    function void update_places(int c);
+      forever begin
+        int head = backlog_head(c);
+        rx_tx_entry entry;
+        if (head < 0) break;
+        entry = backlog[c][head];
+        if (queue[c].size() < QUEUE_ENTRIES) begin
+          leave_backlog(c, head);
+          enter_queue(c, entry, clock + REFILL_CLOCKS);
+          continue;
+        end
+        if ($signed(entry.launch - monotonic_now) >= EXCHANGE_AHEAD_NS || lists_in_use(c) >= BACKLOG_LISTS) break;
+        begin
+          int back = give_back_choice(c, entry.launch);
+          rx_tx_entry other;
+          if (back < 0) break;
+          other = queue[c][back];
+          queue[c].delete(back);
+          void'(join_backlog(c, other, 1'b1));
+          head = backlog_head(c);
+          entry = backlog[c][head];
+          leave_backlog(c, head);
+          enter_queue(c, entry, clock + REFILL_CLOCKS);
+          given_back++;
+          note($sformatf("%s gives its queue entry to %s", other.describe(), entry.describe()));
+        end
+      end
+    endfunction
+
+    // Lowest eligible queue entry in ID order and arrival order. sure_only takes only frames surely arrived and
+    // settled in the queue; otherwise backlog frames count too.
+    function rx_tx_entry first_eligible(int c, bit sure_only, rx_tx_entry except = null);
       rx_tx_entry best;
-      foreach (store[c][i]) begin
-        rx_tx_entry entry = store[c][i];
-        if (entry == except || !(entry.eligible || (!certain_only && entry.possible))) continue;
-        if (certain_only && now_ns < entry.certain_ns) continue;
-        if (best == null || entry.key < best.key) best = entry;
+      foreach (queue[c][i]) begin
+        rx_tx_entry entry = queue[c][i];
+        if (entry == except || !entry.eligible) continue;
+        if (sure_only && (clock < entry.certain_clock || clock < entry.queued_clock)) continue;
+        if (best == null || entry.key < best.key || (entry.key == best.key && entry.serial < best.serial)) best = entry;
+      end
+      if (!sure_only) begin
+        foreach (backlog[c][i]) begin
+          rx_tx_entry entry = backlog[c][i];
+          if (entry == except || !entry.eligible) continue;
+          if (best == null || entry.key < best.key) best = entry;
+        end
       end
       return best;
     endfunction
@@ -915,41 +1115,56 @@ package kgw_rx_pkg;
     function void clock_edge(bit [31:0] time_sample, longint now_ns, rx_can_pins_t pins[NUM_CAN]);
       clock++;
 
-      // Eligibility from the previous clock's time, then a step moves the launch of frames not yet eligible
+      // A step moves the linear time only, so launch times keep their distance
       if (time_started) begin
         bit [31:0] jump = time_sample - time_now;
-        foreach (store[c]) foreach (store[c][i]) reach_launch(store[c][i]);
+        foreach (queue[c]) begin
+          foreach (queue[c][i]) reach_launch(queue[c][i]);
+          foreach (backlog[c][i]) reach_launch(backlog[c][i]);
+        end
         if (jump != 32'(CLOCK_NS)) begin
           bit [31:0] offset = jump - 32'(CLOCK_NS);
-          int opened = 0;
-          note($sformatf("time step of %0d ns seen", $signed(offset)));
-          foreach (store[c]) begin
-            foreach (store[c][i]) begin
-              rx_tx_entry entry = store[c][i];
-              if (entry.eligible) continue;
-
-              // A copy that may still be in the unpacker or the cell fabric takes the step or not
-              if (!entry.step_open && now_previous < entry.certain_ns) begin
-                entry.step_open = 1'b1;
-                entry.other_launch = entry.launch;
-                entry.step_taken = STEP_EITHER;
-                entry.certain_ns += $signed(offset);
-                opened++;
-              end else if (entry.step_open) begin
-                entry.other_launch += offset;
-              end
-              entry.launch += offset;
-            end
+          step_total += offset;
+          note($sformatf("time step of %0d ns seen, %0d frames held keep their launch times", $signed(offset), held()));
+          if (clock <= pass_pending_until) begin
+            unsure($sformatf("time step of %0d ns while a container may be in the unpacker's first pass", $signed(offset)));
           end
-          if (opened > 0) note($sformatf("%0d copies may or may not carry the step", opened));
         end
       end
-      now_previous = now_ns;
-      time_previous = time_now;
       time_now = time_sample;
+      monotonic_now = time_sample - step_total;
       time_started = 1'b1;
       if (!operational) return;
+      for (int c = 0; c < NUM_CAN; c++) update_places(c);
       for (int c = 0; c < NUM_CAN; c++) channel_edge(c, pins[c], now_ns);
+    endfunction
+
+    function void remove_entry(int c, rx_tx_entry entry);
+      foreach (queue[c][i]) if (queue[c][i] == entry) begin
+        queue[c].delete(i);
+        return;
+      end
+    endfunction
+
+    // The block offered a frame that the backlog rules still keep in the backlog: report it, then move it
+    // into the queue and give an entry back so that the model follows the block
+    function void take_into_queue(int c, rx_tx_entry entry);
+      queue_resyncs++;
+      error($sformatf("channel %0d offers %s, which the backlog rules keep in the backlog until an entry frees", c,
+                      entry.describe()));
+      foreach (backlog[c][i]) if (backlog[c][i] == entry) begin
+        leave_backlog(c, i);
+        break;
+      end
+      if (queue[c].size() >= QUEUE_ENTRIES) begin
+        int back = give_back_choice(c, entry.launch);
+        if (back >= 0) begin
+          rx_tx_entry other = queue[c][back];
+          queue[c].delete(back);
+          void'(join_backlog(c, other, 1'b1));
+        end
+      end
+      enter_queue(c, entry, clock);
     endfunction
 
     function void channel_edge(int c, rx_can_pins_t pin, longint now_ns);
@@ -960,11 +1175,9 @@ package kgw_rx_pkg;
         if (sitting != null && state[c] == HANDOVER_WAITING && pin.status_tag == next_tag[c] - 4'd1) begin
           if (pin.status_done) begin
             counters.add(SET_CHANNEL, c, STAT_FRAMES_OUT);
-            foreach (store[c][i]) if (store[c][i] == sitting) begin
-              store[c].delete(i);
-              break;
-            end
+            remove_entry(c, sitting);
             buffer.release_frame(sitting.stream, sitting.cell_kinds);
+            sitting.done_clock = clock;
             delivered[c].push_back(sitting);
             if (verbose > 1) note($sformatf("%s sent", sitting.describe()));
           end else begin
@@ -977,6 +1190,7 @@ package kgw_rx_pkg;
           idle_since[c] = clock;
           idle_since_ns[c] = now_ns;
           lower_since[c] = -1;
+          abort_missed[c] = 1'b0;
         end else begin
           counters.add(SET_CHANNEL, c, STAT_STALE_STATUS);
           note($sformatf("channel %0d status with tag %0d ignored as stale", c, pin.status_tag));
@@ -985,65 +1199,56 @@ package kgw_rx_pkg;
 
       // Abort request while a frame sits in the controller
       if (state[c] == HANDOVER_PAYLOAD || state[c] == HANDOVER_WAITING) begin
-        rx_tx_entry lower = first_eligible(c, 1'b1, now_ns, sitting);
+        rx_tx_entry lower = first_eligible(c, 1'b1, sitting);
         bit due = (lower != null && lower.key < sitting.key);
-        rx_tx_entry maybe = first_eligible(c, 1'b0, now_ns, sitting);
+        rx_tx_entry maybe = first_eligible(c, 1'b0, sitting);
         bit possible = (maybe != null && maybe.key < sitting.key);
         if (due && lower_since[c] < 0) lower_since[c] = clock;
         if (pin.abort_request && !possible && !abort_previous[c]) begin
           error($sformatf("channel %0d raises abort_request for %s with no lower ID eligible", c, sitting.describe()));
         end
-        if (!pin.abort_request && due && clock - lower_since[c] > 2) begin
+        if (!pin.abort_request && due && clock - lower_since[c] > 2 && !abort_missed[c]) begin
           error($sformatf("channel %0d has %s eligible below %s in the controller for %0d clocks without abort_request",
                           c, lower.describe(), sitting.describe(), clock - lower_since[c]));
-          lower_since[c] = clock;
+          abort_missed[c] = 1'b1;
         end
       end else if (pin.abort_request && (!abort_previous[c] || clock > idle_since[c] + 2)) begin
         error($sformatf("channel %0d drives abort_request with no frame in the controller", c));
       end
       abort_previous[c] = pin.abort_request;
 
-      // Copies only possible on a channel idle for 16 clocks since then did not take their earlier launch
-      if (state[c] == HANDOVER_IDLE && channel_enable[c] && !(pin.valid && pin.first)
-          && clock > idle_since[c] + 16 && clock > enabled_since[c] + 16) begin
-        foreach (store[c][i]) begin
-          rx_tx_entry entry = store[c][i];
-          if (entry.possible && !entry.eligible && clock > entry.possible_clock + 16 && now_ns > entry.certain_ns) begin
-            take_later(entry);
-          end
-        end
-      end
-
       // Header offered
       if (pin.valid && pin.first && state[c] == HANDOVER_IDLE && !channel_enable[c]) begin
         error($sformatf("channel %0d starts a handover while disabled", c));
       end
       if (pin.valid && pin.first && state[c] == HANDOVER_IDLE) begin
-        rx_tx_entry want = first_eligible(c, 1'b1, now_ns);
         rx_tx_entry got;
-        foreach (store[c][i]) begin
-          rx_tx_entry entry = store[c][i];
-          if (!(entry.eligible || entry.possible) || entry.id != pin.id || entry.ide != pin.ide) continue;
-          if (got == null || entry.serial < got.serial) got = entry;
-        end
+        rx_tx_entry want;
+        bit [29:0] key = order_key(pin.ide, pin.id);
+        int same = 0;
 
-        // Copies that were only possible and lie below the offered one in ID order did not take their earlier
-        // launch, because the block offers the lowest eligible ID
-        if (got != null) begin
-          foreach (store[c][i]) begin
-            rx_tx_entry entry = store[c][i];
-            if (entry != got && entry.possible && !entry.eligible && entry.key < got.key) take_later(entry);
-          end
-          if (got.possible && !got.eligible) take_earlier(got);
+        // The block must offer the first held frame of the ID, whatever its place
+        foreach (queue[c][i]) if (queue[c][i].key == key) begin
+          same++;
+          if (got == null || queue[c][i].serial < got.serial) got = queue[c][i];
+        end
+        foreach (backlog[c][i]) if (backlog[c][i].key == key) begin
+          same++;
+          if (got == null || backlog[c][i].serial < got.serial) got = backlog[c][i];
         end
         if (got == null) begin
-          error($sformatf("channel %0d offers id 0x%0h%s, which no eligible frame has", c, pin.id, pin.ide ? "x" : ""));
-        end else if (want != null && want != got && !(got.key < want.key)) begin
-          error($sformatf("channel %0d offers %s while %s comes first in ID order", c, got.describe(), want.describe()));
-        end else if (want != null && want != got && got.key == want.key) begin
-          error($sformatf("channel %0d offers %s ahead of %s with the same ID", c, got.describe(), want.describe()));
-        end
-        if (got != null) begin
+          error($sformatf("channel %0d offers id 0x%0h%s, which no held frame has", c, pin.id, pin.ide ? "x" : ""));
+        end else begin
+          if (same > 1) same_id_checked++;
+          if (!got.eligible) begin
+            error($sformatf("channel %0d offers %s before its launch, monotonic count %0d", c, got.describe(),
+                            monotonic_now));
+          end
+          if (!got.queued) take_into_queue(c, got);
+          want = first_eligible(c, 1'b1);
+          if (want != null && want != got && want.key < got.key) begin
+            error($sformatf("channel %0d offers %s while %s comes first in ID order", c, got.describe(), want.describe()));
+          end
           if (got.fdf != pin.fdf || got.brs != pin.brs || got.esi != pin.esi || got.dlc != pin.dlc) begin
             error($sformatf("channel %0d header of %s has flags %b%b%b dlc %0d", c, got.describe(), pin.fdf, pin.brs,
                             pin.esi, pin.dlc));
@@ -1052,6 +1257,7 @@ package kgw_rx_pkg;
           if (got.offers == 0) begin
             got.offer_ns = now_ns;
             got.idle_ns = idle_since_ns[c];
+            got.offer_clock = clock;
           end
           got.offers++;
           current[c] = got;
@@ -1088,44 +1294,90 @@ package kgw_rx_pkg;
       end
     endfunction
 
-    // A frame offered on an idle channel comes in the first clock of its eligibility
+    // Latest clock for an offer: within one clock of the launch on an idle channel, within one clock of the
+    // status that freed the channel, and for a frame due on arrival, by the end of its arrival window
     function void check_offer_time(int c, rx_tx_entry entry, longint now_ns);
-      longint ready_since = (idle_since[c] > enabled_since[c]) ? idle_since[c] : enabled_since[c];
-      longint since = (entry.eligible_clock > ready_since) ? entry.eligible_clock : ready_since;
-
-      // A local forward launches when it reaches CAN egress, which is known only to within its window
-      if (entry.local_forward) begin
-        if (entry.offers == 0 && clock > since + 16 && now_ns > entry.certain_ns + 16 * CLOCK_NS) begin
-          error($sformatf("channel %0d offers local forward %s %0d ns after it reached CAN egress at the latest", c,
-                          entry.describe(), now_ns - entry.certain_ns));
-        end
-        return;
+      longint ready = idle_since[c] + 1;
+      longint expected;
+      offer_timing_e timing;
+      if (enabled_since[c] + 1 > ready) ready = enabled_since[c] + 1;
+      if (entry.local_forward || entry.late || entry.eligible_clock <= entry.certain_clock) begin
+        expected = (entry.certain_clock > ready) ? entry.certain_clock : ready;
+        timing = OFFER_ON_ARRIVAL;
+      end else if (entry.eligible_clock >= ready && entry.eligible_clock >= entry.queued_clock) begin
+        expected = entry.eligible_clock;
+        timing = OFFER_AT_LAUNCH;
+      end else begin
+        expected = ready;
+        if (entry.queued_clock > expected) expected = entry.queued_clock;
+        timing = OFFER_AFTER_STATUS;
       end
-
-      // A late frame goes out at once: on an idle channel, by the end of its entry window
-      if (entry.late) begin
-        if (entry.offers == 0 && clock > ready_since + 16 && now_ns > entry.certain_ns + 100) begin
-          error($sformatf("channel %0d offers late %s %0d ns after its container arrived", c, entry.describe(),
-                          now_ns - entry.certain_ns + ENTRY_WINDOW_NS));
-        end
-        return;
+      if (entry.offers == 0) begin
+        entry.expected_clock = expected;
+        entry.timing = timing;
       end
-      if (entry.eligible_clock >= ready_since + 8 && entry.offers == 0) begin
-        offers_timed++;
-        if (clock != entry.eligible_clock) begin
-          error($sformatf("channel %0d offers %s %0d clocks after it became eligible on an idle channel", c,
-                          entry.describe(), clock - entry.eligible_clock));
-        end
-      end else if (clock > since + 16) begin
-        error($sformatf("channel %0d offers %s %0d clocks after it could have", c, entry.describe(), clock - since));
+      case (timing)
+        OFFER_AT_LAUNCH: offers_at_launch++;
+        OFFER_AFTER_STATUS: offers_after_status++;
+        default: offers_on_arrival++;
+      endcase
+      if (timing != OFFER_ON_ARRIVAL) offers_timed++;
+      if (clock > expected) begin
+        error($sformatf("channel %0d offers %s %0d clocks late: %s at clock %0d, eligible at %0d, channel ready at %0d",
+                        c, entry.describe(), clock - expected, timing.name(), expected, entry.eligible_clock,
+                        ready));
       end
     endfunction
 
     // Frames still held at the end of a test
     function int held();
       int total = 0;
-      foreach (store[c]) total += store[c].size();
+      foreach (queue[c]) total += queue[c].size() + backlog[c].size();
       return total;
+    endfunction
+
+    function int held_on(int c);
+      return queue[c].size() + backlog[c].size();
+    endfunction
+
+    // Frames delivered with the same ID must have arrived in the order they were sent
+    function int check_same_id_order(int c);
+      int last_serial[bit [29:0]];
+      int pairs = 0;
+      foreach (delivered[c][i]) begin
+        rx_tx_entry entry = delivered[c][i];
+        if (last_serial.exists(entry.key)) begin
+          pairs++;
+          if (last_serial[entry.key] > entry.serial) error($sformatf("channel %0d sent %s after a later frame of its ID", c, entry.describe()));
+        end
+        last_serial[entry.key] = entry.serial;
+      end
+      return pairs;
+    endfunction
+
+    // Deterministic CAN egress: how every delivered frame was timed, and same-ID order. Returns the frames
+    // offered after their bound.
+    function int acceptance(string label, output int frames, output int at_launch, output int pairs);
+      int timing[4];
+      int late_offers = 0;
+      pairs = 0;
+      frames = 0;
+      for (int c = 0; c < NUM_CAN; c++) begin
+        pairs += check_same_id_order(c);
+        foreach (delivered[c][i]) begin
+          rx_tx_entry entry = delivered[c][i];
+          frames++;
+          timing[int'(entry.timing)]++;
+          if (entry.timing != OFFER_UNTIMED && entry.offer_clock > entry.expected_clock) late_offers++;
+        end
+      end
+      $display("%s: CAN egress acceptance over %0d frames: %0d offered within one clock of their launch on an idle controller,",
+               label, frames, timing[OFFER_AT_LAUNCH]);
+      $display("%s:   %0d within one clock of the status that freed the controller, %0d on arrival (late or local), %0d untimed;",
+               label, timing[OFFER_AFTER_STATUS], timing[OFFER_ON_ARRIVAL], timing[OFFER_UNTIMED]);
+      $display("%s:   %0d offered after their bound, %0d same-ID pairs in order", label, late_offers, pairs);
+      at_launch = timing[OFFER_AT_LAUNCH];
+      return late_offers;
     endfunction
   endclass
 
