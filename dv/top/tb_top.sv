@@ -950,7 +950,13 @@ module tb;
   `include "tests/can_due_first.sv"
   `include "tests/time_step.sv"
   `include "tests/rx_reset.sv"
+  `include "tests/can_backlog_order.sv"
   `include "tests/time_step_fanout.sv"
+  `include "tests/can_egress_acceptance.sv"
+  `include "tests/can_late_launch.sv"
+  `include "tests/can_babble_backlog.sv"
+  `include "tests/can_same_id_mix.sv"
+  `include "tests/can_backlog_abort.sv"
   `include "host_env.sv"
   `include "tests/host_bulk.sv"
   `include "tests/packing_bulk.sv"
@@ -1024,6 +1030,12 @@ module tb;
   `KGW_TEST(can_due_first)
   `KGW_TEST(time_step)
   `KGW_TEST(time_step_fanout)
+  `KGW_TEST(can_backlog_order)
+  `KGW_TEST(can_egress_acceptance)
+  `KGW_TEST(can_late_launch)
+  `KGW_TEST(can_babble_backlog)
+  `KGW_TEST(can_same_id_mix)
+  `KGW_TEST(can_backlog_abort)
   `KGW_TEST(rx_reset)
   `KGW_TEST(host_bulk)
   `KGW_TEST(packing_bulk)

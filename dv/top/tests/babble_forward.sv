@@ -16,12 +16,14 @@ task automatic test_babble_forward();
   add_masked_rule(1, 2, 1'b0, 29'h200, {3'b111, 1'b1, 29'h7F0}, stream_action(-1, 6'b001000));
   table_commit();
 
-  // A cap of 4 reaches the full store within the run
+  // A backlog limit of 4 behind the queue of 32 is passed within the run
   set_backlog_cap(1, 4);
 
+  // Channel 2 runs faster, so that 0x100 every 20 us keeps it below about 80% load
   for (int c = 0; c < CHANNELS; c++) u_can.bus[c].set_rates(1.0e6, 5.0e6);
+  u_can.bus[2].set_rates(4.0e6, 8.0e6);
   babbler = u_can.bus[1].add_babbler(29'h000, 1'b0, 1'b1, 8);
-  void'(u_can.bus[2].add_periodic(29'h100, 1'b0, 1'b1, 1'b1, 1, 150000.0, 2000.0));
+  void'(u_can.bus[2].add_periodic(29'h100, 1'b0, 1'b1, 1'b1, 1, 20000.0, 2000.0));
   void'(u_can.bus[2].add_periodic(29'h200, 1'b0, 1'b1, 1'b1, 2, 120000.0, 6000.0));
   void'(u_can.bus[2].add_periodic(29'h201, 1'b0, 1'b0, 1'b0, 0, 300000.0, 9000.0));
   void'(u_can.bus[3].add_periodic(29'h050, 1'b0, 1'b0, 1'b0, 8, 800000.0, 3000.0));
@@ -29,7 +31,7 @@ task automatic test_babble_forward();
   u_can.bus[2].start();
   u_can.bus[3].start();
 
-  // Run the full 800 us, so that 0x100 is handed over six times and the cap of 4 is passed
+  // Run the full 800 us, so that 0x100 is handed over 40 times and the 36 frames channel 1 can hold are passed
   for (longint t = 200_000; t <= run_ns; t += 200_000) begin
     wait_ns(200_000);
     $display("babble_forward: %0d us, channel 1 load %0.1f%%, %0d sent on channel 3, %0d held and %0d dropped for channel 1",
@@ -51,7 +53,7 @@ task automatic test_babble_forward();
   check_forward_counters();
   check_counters(none);
   if (egress_model.delivered[3] < 5) error($sformatf("babble_forward: only %0d frames sent on channel 3", egress_model.delivered[3]));
-  if (egress_model.dropped[1] == 0) error("babble_forward: no frame for channel 1 reached the cap");
+  if (egress_model.dropped[1] == 0) error("babble_forward: no frame for channel 1 passed the backlog limit");
   if (egress_model.delivered[1] != 0) error($sformatf("babble_forward: %0d frames sent on channel 1 past the babbler", egress_model.delivered[1]));
   if (u_can.bus[1].load_percent() < 99.0) error($sformatf("babble_forward: channel 1 load only %0.1f%%", u_can.bus[1].load_percent()));
   read_counter(STAT_SET_CHANNEL, 1, DROP_TX_QUEUE_FULL, value);

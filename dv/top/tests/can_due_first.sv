@@ -82,8 +82,9 @@ endfunction
 task automatic test_can_due_first();
   int streams[$] = '{74, 75, 76, 77};
   bit [28:0] late_ids[$] = '{29'h100, 29'h180, 29'h200, 29'h280, 29'h300, 29'h0C0, 29'h1ABCDE5};
-  bit [28:0] due_ids[$] = '{29'h010, 29'h250, 29'h7A0, 29'h1F000000};
-  bit [28:0] due_repeat_ids[$] = '{29'h010, 29'h123, 29'h7A0};
+  // The due IDs share no backlog filter hash with the held IDs, which would hold them for the held launch
+  bit [28:0] due_ids[$] = '{29'h014, 29'h251, 29'h7A0, 29'h1F000004};
+  bit [28:0] due_repeat_ids[$] = '{29'h014, 29'h123, 29'h7A0};
   bit [29:0] none[$];
   int none_at[$];
   int twice_at[$] = '{5, 30};
@@ -91,8 +92,8 @@ task automatic test_can_due_first();
   int rule_streams[$];
   longint start_ns;
   longint due_launch;
-  $display("can_due_first: 40 frames launching 3 ms later fill channels 3 and 4, then a container of a");
-  $display("can_due_first: shorter latency and a local forward for each must go out on time;");
+  $display("can_due_first: 40 frames launching 3 ms later fill the queues and part of the backlogs of channels 3 and 4,");
+  $display("can_due_first: then a container of a shorter latency and a local forward for each must go out on time;");
   $display("can_due_first: on channel 4 one ID of the due container repeats an ID of the held one");
   rx_bring_up(10.0e6, 10.0e6);
   watchdog_clocks = 2_500_000;
@@ -101,7 +102,7 @@ task automatic test_can_due_first();
   rx_stream(76, 6'b010000, 3_000_000);
   rx_stream(77, 6'b010000, 100_000);
   add_exact_rule(0, 1'b0, 29'h7F0, stream_action(-1, 6'b001000));
-  add_exact_rule(0, 1'b0, 29'h7F1, stream_action(-1, 6'b010000));
+  add_exact_rule(0, 1'b0, 29'h7F3, stream_action(-1, 6'b010000));
   table_commit();
   fork
     due_first_feed_forwards();
@@ -140,13 +141,14 @@ task automatic test_can_due_first();
   wait_ns(40000);
   hand_over(0, 29'h7F0, 1'b0, 1'b0, 4'd4);
   wait_ns(300);
-  hand_over(0, 29'h7F1, 1'b0, 1'b0, 4'd4);
+  hand_over(0, 29'h7F3, 1'b0, 1'b0, 4'd4);
 
   wait_until_ns(due_launch + 200_000);
   for (int c = 3; c <= 4; c++) begin
     bit [31:0] status;
     reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + c, status);
-    $display("can_due_first: channel %0d after the due frames: %0d sent, status 0x%08h", c, rx_delivered(c), status);
+    $display("can_due_first: channel %0d after the due frames: %0d sent, status 0x%08h, %0d entries given back", c,
+             rx_delivered(c), status, rx.given_back);
   end
   wait_until_ns(start_ns + 3_000_000);
   rx_wrap_up(streams, 1_500_000);

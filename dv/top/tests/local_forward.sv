@@ -57,6 +57,7 @@ endtask
 function automatic void settle_statuses();
   can_frame frames[$];
   ref_forward_entry entries[$];
+  egress_model.now_ns = time_track.linear_ns;
   foreach (controller_frames[i]) begin
     if (controller_frames[i].done) egress_model.status(controller_entries[i], 1'b1);
     else if (controller_frames[i].aborted) egress_model.status(controller_entries[i], 1'b0);
@@ -129,15 +130,18 @@ task automatic set_backlog_cap(int channel, int cap);
   egress_model.backlog_cap[channel] = cap;
 endtask
 
-// Frames held by a channel of CAN egress against the model
+// Frames held by a channel of CAN egress, queued and in the backlog, against the model
 task automatic check_held(int channel);
   bit [31:0] status;
+  int queued = egress_model.queued_count(channel);
+  int backlog = egress_model.held_count(channel) - queued;
   reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
-  if (status[6:0] != egress_model.held_count(channel)) begin
-    error($sformatf("channel %0d holds %0d frames, model %0d", channel, status[6:0],
-                    egress_model.held_count(channel)));
+  if (status[5:0] != 6'(queued) || status[23:16] != 8'(backlog)) begin
+    error($sformatf("channel %0d holds %0d queued and %0d in the backlog, model %0d and %0d", channel, status[5:0],
+                    status[23:16], queued, backlog));
   end
-  $display("tb: channel %0d holds %0d frames, model %0d", channel, status[6:0], egress_model.held_count(channel));
+  $display("tb: channel %0d holds %0d queued and %0d in the backlog, model %0d and %0d", channel, status[5:0],
+           status[23:16], queued, backlog);
 endtask
 
 // Transmit counters of every channel against the model: frames out, queue-full drops, no late frame

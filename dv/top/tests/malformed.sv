@@ -117,4 +117,23 @@ task automatic test_malformed();
   $display("malformed: model verdicts and unpacked records compared with the case files");
 
   rx_wrap_up(streams, 3_000_000);
+
+  // A full container of 123 records fits the queue and the backlog of its channel, so every record is sent
+  foreach (streams[k]) begin
+    int total[int];
+    int sent[int];
+    int delivered_serial[int];
+    for (int c = 0; c < CHANNELS; c++) foreach (rx.delivered[c][i]) delivered_serial[rx.delivered[c][i].serial] = 1;
+    foreach (rx.unpacked[streams[k]][i]) begin
+      kgw_rx_pkg::rx_tx_entry copy = rx.unpacked[streams[k]][i];
+      total[copy.container]++;
+      if (!sent.exists(copy.container)) sent[copy.container] = 0;
+      if (copy.certain_clock > 0 && delivered_serial.exists(copy.serial)) sent[copy.container]++;
+    end
+    foreach (total[n]) begin
+      $display("malformed: stream %0d container %0d: %0d of %0d records sent", streams[k], n, sent[n], total[n]);
+      if (total[n] == 123 && sent[n] != 123) error($sformatf("malformed: stream %0d sent %0d of the 123 records of a full container",
+                                                            streams[k], sent[n]));
+    end
+  end
 endtask

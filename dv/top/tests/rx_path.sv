@@ -34,15 +34,14 @@ task automatic rx_wrap_up(int streams[$], longint drain_ns);
   rx_finish();
 endtask
 
-task automatic test_rx_path();
+// Containers of three streams on both ports to six channels through the receive map
+task automatic rx_path_traffic(string label);
   int streams[$] = '{40, 41, 42};
   bit [5:0] masks[3] = '{6'b000011, 6'b000100, 6'b101001};
   int latencies[3] = '{30000, 50000, 40000};
   bit [28:0] ids[$] = '{29'h120, 29'h120, 29'h0A5, 29'h3FF, 29'h1ABCDE5, 29'h0A5, 29'h7FF, 29'h0012345};
   bit [15:0] sequence_number[3] = '{16'd0, 16'd100, 16'hFFF0};
   int sent = 0;
-  $display("rx_path: containers of three streams on both ports to six channels through the receive map");
-  rx_bring_up();
   foreach (streams[k]) rx_stream(streams[k], masks[k], latencies[k]);
   table_commit();
 
@@ -73,8 +72,16 @@ task automatic test_rx_path();
     endcase
     wait_ns(70000);
   end
+  $display("%s: %0d records sent in 30 containers, draining", label, sent);
+  rx_drain(3_000_000);
+endtask
 
-  $display("rx_path: %0d records sent in 30 containers, draining", sent);
+task automatic test_rx_path();
+  int streams[$] = '{40, 41, 42};
+  $display("rx_path: containers of three streams on both ports to six channels through the receive map");
+  rx_bring_up();
+  rx_path_traffic("rx_path");
+  rx_acceptance("rx_path");
   rx_wrap_up(streams, 3_000_000);
   if (rx.offers_timed < 10) error($sformatf("rx_path: only %0d frames met an idle controller, too few to time", rx.offers_timed));
   for (int c = 0; c < CHANNELS; c++) $display("rx_path: channel %0d took %0d frames", c, rx_delivered(c));

@@ -1,0 +1,65 @@
+// A full container on a channel whose controller waits for the bus and aborts frames
+
+task automatic test_can_backlog_abort();
+  int stream = 86;
+  int streams[$] = '{86};
+  int channel = 2;
+  bit [28:0] ids[$] = '{29'h0A0, 29'h123, 29'h3C0, 29'h055, 29'h7F0, 29'h1ABCDE5, 29'h00312345, 29'h200, 29'h201,
+                        29'h030, 29'h6FF};
+  ref_frame records[$];
+  ref_container container;
+  can_node background[2];
+  longint launch;
+  int first_copy;
+  int sent_by_controller;
+  int seen[int];
+  int repeats = 0;
+  bit [31:0] value;
+  $display("can_backlog_abort: 123 records for channel 2 launching together, while nodes with IDs 0x010 and 0x011");
+  $display("can_backlog_abort: keep the bus busy, so that frames wait in the controller and lower IDs abort them");
+  rx_bring_up(10.0e6, 10.0e6);
+  rx_stream(stream, 6'(1 << channel), 0);
+  table_commit();
+
+  first_copy = rx.unpacked[stream].size();
+  backlog_records(ids, records);
+  launch = rx_linear + 200_000;
+  container = rx_container(stream, 16'd1, launch, records);
+  rx_send(0, container.bytes);
+
+  // Background traffic from shortly before the launch to well after it
+  background[0] = u_can.bus[channel].add_periodic(29'h010, 1'b0, 1'b0, 1'b0, 8, 25_000.0, 0.0);
+  background[1] = u_can.bus[channel].add_periodic(29'h011, 1'b0, 1'b0, 1'b0, 4, 35_000.0, 7_000.0);
+  foreach (background[k]) begin
+    background[k].start_ns = 190_000.0;
+    background[k].stop_ns = $realtime + 900_000.0;
+    run_node(background[k]);
+  end
+  wait_until_ns(launch + 400_000);
+  $display("can_backlog_abort: %0d sent, %0d aborts, %0d queued and %0d in the backlog", rx_delivered(channel),
+           rx.aborts_seen[channel], rx.queue[channel].size(), rx.backlog[channel].size());
+  rx_drain(3_000_000);
+
+  // One transmission per frame: each copy delivered once, and as many frames on the bus from the controller
+  foreach (rx.delivered[channel][i]) begin
+    int serial = rx.delivered[channel][i].serial;
+    if (seen.exists(serial)) repeats++;
+    seen[serial] = 1;
+  end
+  sent_by_controller = u_can.bus[channel].controller.frames_sent;
+  $display("can_backlog_abort: %0d frames delivered, %0d distinct, controller sent %0d on the bus, %0d aborts",
+           rx_delivered(channel), seen.size(), sent_by_controller, rx.aborts_seen[channel]);
+  if (repeats != 0 || seen.size() != BACKLOG_RECORDS) begin
+    error($sformatf("can_backlog_abort: %0d distinct frames delivered with %0d repeats, expected %0d once each",
+                    seen.size(), repeats, BACKLOG_RECORDS));
+  end
+  if (sent_by_controller != BACKLOG_RECORDS) begin
+    error($sformatf("can_backlog_abort: the controller sent %0d frames on the bus, expected %0d", sent_by_controller,
+                    BACKLOG_RECORDS));
+  end
+  if (rx.aborts_seen[channel] == 0) error("can_backlog_abort: no frame was aborted");
+  read_counter(STAT_SET_CHANNEL, channel, kgw_rx_pkg::STAT_STALE_STATUS, value);
+  if (value != 0) error($sformatf("can_backlog_abort: %0d statuses counted stale", value));
+  rx_acceptance("can_backlog_abort");
+  rx_wrap_up(streams, 1_000_000);
+endtask
