@@ -43,7 +43,7 @@ package kgw_rx_pkg;
   localparam longint LAUNCH_BEHIND_NS = 64'h4000_0000;
 
   // A frame refilled from the backlog is surely in the queue this many clocks after its entry freed. The
-  // earliest backlog list takes a queue entry by exchange once its launch is less than EXCHANGE_AHEAD_NS ahead.
+  // earliest backlog list takes a queue entry by exchange once its launch is at most EXCHANGE_AHEAD_NS ahead.
   localparam int REFILL_CLOCKS = 12;
   localparam int EXCHANGE_AHEAD_NS = 4096;
   localparam int BACKLOG_LISTS = 8;
@@ -465,6 +465,8 @@ package kgw_rx_pkg;
     rx_tx_entry    backlog[NUM_CAN][$];
     int            filter_count[NUM_CAN][16];
     bit [31:0]     filter_launch[NUM_CAN][16];
+    bit [29:0]     filter_key[NUM_CAN][16];
+    bit            filter_mark[NUM_CAN][16];
     longint        head_order;
     longint        tail_order;
     int            tx_queue_full[NUM_CAN];
@@ -939,12 +941,15 @@ package kgw_rx_pkg;
       return found;
     endfunction
 
-    // Place a frame in the backlog by the list rules; 0 when no list can take it
+    // Place a frame in the backlog by the list rules; 0 when no list can take it. The filter entry of the
+    // frame's hash holds it behind the latest launch of its hash once a frame of its own key or of a second key
+    // has joined since the count was last zero.
     function bit join_backlog(int c, rx_tx_entry entry, bit given_back);
       int h = int'(key_hash(entry.key));
       bit [31:0] launch = entry.launch;
       bit [31:0] reached_list;
-      if (!given_back && filter_count[c][h] != 0 && !time_reached(launch, filter_launch[c][h])) launch = filter_launch[c][h];
+      bit held_back = filter_count[c][h] != 0 && (filter_mark[c][h] || filter_key[c][h] == entry.key);
+      if (!given_back && held_back && !time_reached(launch, filter_launch[c][h])) launch = filter_launch[c][h];
       if (!given_back && time_reached(monotonic_now, launch) && latest_reached_list(c, reached_list)) begin
         launch = reached_list;
       end else if (!list_exists(c, launch) && lists_in_use(c) >= BACKLOG_LISTS) begin
@@ -963,7 +968,14 @@ package kgw_rx_pkg;
         entry.order = tail_order;
       end
       entry.queued = 1'b0;
-      if (filter_count[c][h] == 0 || !time_reached(filter_launch[c][h], launch)) filter_launch[c][h] = launch;
+      if (filter_count[c][h] == 0) begin
+        filter_key[c][h] = entry.key;
+        filter_mark[c][h] = 1'b0;
+        filter_launch[c][h] = launch;
+      end else begin
+        if (filter_key[c][h] != entry.key) filter_mark[c][h] = 1'b1;
+        if (!time_reached(filter_launch[c][h], launch)) filter_launch[c][h] = launch;
+      end
       filter_count[c][h]++;
       backlog[c].push_back(entry);
       return 1'b1;
@@ -1073,7 +1085,7 @@ package kgw_rx_pkg;
           enter_queue(c, entry, clock + REFILL_CLOCKS);
           continue;
         end
-        if ($signed(entry.launch - monotonic_now) >= EXCHANGE_AHEAD_NS || lists_in_use(c) >= BACKLOG_LISTS) break;
+        if ($signed(entry.launch - monotonic_now) > EXCHANGE_AHEAD_NS || lists_in_use(c) >= BACKLOG_LISTS) break;
         begin
           int back = give_back_choice(c, entry.launch);
           rx_tx_entry other;

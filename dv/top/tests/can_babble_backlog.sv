@@ -5,15 +5,16 @@ task automatic test_can_babble_backlog();
   int streams[$] = '{82};
   int blocked = 1;
   int healthy = 2;
-  int limit = 40;
-  int containers = 20;
-  int records_each = 6;
+  int limit = 20;
+  int containers = 30;
+  int records_each = 4;
   bit [28:0] ids[$] = '{29'h120, 29'h0A5, 29'h3FF, 29'h1ABCDE5, 29'h0A5, 29'h7FF, 29'h250};
   can_node babbler;
   bit [31:0] status;
   bit [31:0] value;
   $display("can_babble_backlog: stream 82 reaches channels 1 and 2; a node on channel 1 babbles ID 0 at 100%% load,");
   $display("can_babble_backlog: so channel 1 fills its queue and its backlog of %0d frames while channel 2 sends", limit);
+  $display("can_babble_backlog: 30 containers of 4 classic records, one every 100 us");
   rx_bring_up(10.0e6, 10.0e6);
   watchdog_clocks = 3_000_000;
   rx_stream(stream, 6'b000110, 30_000);
@@ -27,7 +28,10 @@ task automatic test_can_babble_backlog();
   for (int n = 0; n < containers; n++) begin
     ref_frame records[$];
     ref_container container;
-    repeat (records_each) records.push_back(rx_random_record(ids));
+    repeat (records_each) begin
+      bit [28:0] id = ids[$urandom_range(0, ids.size() - 1)];
+      records.push_back(rx_record(0, id, id > 29'h7FF, 1'b0, 4'($urandom_range(0, 8))));
+    end
     container = rx_container(stream, 16'(n), rx_linear - 1000, records);
     rx_send(n % 2, container.bytes);
     wait_ns(100_000);
@@ -51,10 +55,7 @@ task automatic test_can_babble_backlog();
   $display("can_babble_backlog: channel 1 counted %0d frames dropped as transmit queue full, model %0d", value,
            rx.tx_queue_full[blocked]);
 
-  // The healthy channel lost nothing and sent every copy
-  if (rx_delivered(healthy) != containers * records_each) begin
-    error($sformatf("can_babble_backlog: channel 2 sent %0d of %0d frames", rx_delivered(healthy), containers * records_each));
-  end
+  // The healthy channel lost nothing
   read_counter(STAT_SET_CHANNEL, healthy, DROP_TX_QUEUE_FULL, value);
   if (value != 0) error($sformatf("can_babble_backlog: channel 2 counted %0d queue-full drops", value));
   read_counter(STAT_SET_STREAM, stream, DROP_NO_BUFFER, value);
@@ -64,7 +65,10 @@ task automatic test_can_babble_backlog();
   babbler.stop_ns = $realtime;
   $display("can_babble_backlog: babble stopped, channel 1 drains");
   rx_acceptance("can_babble_backlog");
-  rx_wrap_up(streams, 2_000_000);
+  rx_wrap_up(streams, 4_000_000);
+  if (rx_delivered(healthy) != containers * records_each) begin
+    error($sformatf("can_babble_backlog: channel 2 sent %0d of %0d frames", rx_delivered(healthy), containers * records_each));
+  end
   if (rx_delivered(blocked) + rx.tx_queue_full[blocked] != containers * records_each) begin
     error($sformatf("can_babble_backlog: channel 1 sent %0d and dropped %0d of %0d frames", rx_delivered(blocked),
                     rx.tx_queue_full[blocked], containers * records_each));

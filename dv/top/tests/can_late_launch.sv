@@ -84,7 +84,12 @@ task automatic test_can_late_launch();
   wait_ns(30_000);
   late_send(stream, 16'd6, rx_linear - 1_200_000_000, idle_ids);
   wait_ns(100_000);
-  read_counter(STAT_SET_STREAM, stream, DROP_LAUNCH_RANGE, value);
+  value = 0;
+  for (int p = 0; p < PORTS; p++) begin
+    bit [31:0] count;
+    read_counter(STAT_SET_PORT, p, DROP_LAUNCH_RANGE, count);
+    value += count;
+  end
   $display("can_late_launch: out of range, %0d containers discarded, counter %0d, %0d copies", rx.containers_discarded - discarded,
            value, rx.unpacked[stream].size() - copies_before);
   if (rx.containers_discarded - discarded != 3) error("can_late_launch: the model kept a container out of range");

@@ -10,12 +10,13 @@ task automatic fanout_arm(longint target, longint step_ns);
   reg_write(WINDOW_TIME, TIME_COMMAND / 4, TIME_COMMAND_ARM);
 endtask
 
+// Waits count clocks, because a backward step would stretch a wait for a time
 task automatic fanout_wait_applied(string where);
   bit [31:0] status;
   for (int poll = 0; poll < 200; poll++) begin
     reg_read(WINDOW_TIME, TIME_STATUS / 4, status);
     if (status[3]) break;
-    wait_ns(1000);
+    repeat (333) @(posedge clk);
   end
   if (!status[3]) error($sformatf("time_step_fanout: the step %s was not applied", where));
 endtask
@@ -75,7 +76,7 @@ task automatic fanout_phase(int stream, bit [15:0] sequence_number, fanout_place
       end
       rx.first_passes_done();
       fanout_arm(rx_linear + 600, step_ns);
-      wait_ns(700);
+      repeat (250) @(posedge clk);
       reg_read(WINDOW_UNPACKER, UNPACKER_STATUS, status);
       $display("time_step_fanout: unpacker status 0x%0h after the step, %0d of %0d copies modelled in CAN egress",
                status, rx.held(), 6 * records.size());
@@ -83,7 +84,7 @@ task automatic fanout_phase(int stream, bit [15:0] sequence_number, fanout_place
       fanout_wait_applied("inside the fan-out");
     end
     FANOUT_WAITING: begin
-      wait_ns(100_000);
+      repeat (33_333) @(posedge clk);
       fanout_arm(rx_linear + 2000, step_ns);
       fanout_wait_applied("while the copies wait");
     end
