@@ -40,6 +40,7 @@ task automatic fanout_phase(int stream, bit [15:0] sequence_number, fanout_place
   longint tail_ns;
   longint container_time;
   bit [31:0] status;
+  bit [31:0] time_status;
   bit seen_copying = 1'b0;
   int in_order;
   int timed;
@@ -76,12 +77,18 @@ task automatic fanout_phase(int stream, bit [15:0] sequence_number, fanout_place
       end
       rx.first_passes_done();
       fanout_arm(rx_linear + 600, step_ns);
-      repeat (250) @(posedge clk);
+
+      // Alternate status reads until the step shows, then one more unpacker read: busy there means busy
+      // after the step
+      for (int poll = 0; poll < 200; poll++) begin
+        reg_read(WINDOW_TIME, TIME_STATUS / 4, time_status);
+        if (time_status[3]) break;
+        reg_read(WINDOW_UNPACKER, UNPACKER_STATUS, status);
+      end
       reg_read(WINDOW_UNPACKER, UNPACKER_STATUS, status);
-      $display("time_step_fanout: unpacker status 0x%0h after the step, %0d of %0d copies modelled in CAN egress",
-               status, rx.held(), 6 * records.size());
+      $display("time_step_fanout: unpacker status 0x%0h after the step", status);
+      if (!time_status[3]) error("time_step_fanout: the step inside the fan-out was not applied");
       if (status[1:0] == 2'b00) error("time_step_fanout: the unpacker had finished before the step");
-      fanout_wait_applied("inside the fan-out");
     end
     FANOUT_WAITING: begin
       repeat (33_333) @(posedge clk);
