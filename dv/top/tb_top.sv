@@ -958,6 +958,7 @@ module tb;
   `include "tests/ptp_timestamps.sv"
   `include "tests/host_stall.sv"
   `include "tests/host_reset.sv"
+  `include "tests/commit_pause.sv"
 
   // Each test runs in an initial block of its own, so the simulator compiles each as its own function
   bit environment_ready;
@@ -1031,6 +1032,7 @@ module tb;
   `KGW_TEST(ptp_timestamps)
   `KGW_TEST(host_stall)
   `KGW_TEST(host_reset)
+  `KGW_TEST(commit_pause)
 
 `undef KGW_TEST
 
