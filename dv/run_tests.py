@@ -16,6 +16,9 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "sim"
 TIMES = BUILD / "times.json"
+COVERAGE = BUILD / "coverage"
+RESULTS = BUILD / "results.json"
+CPU = BUILD / "cpu.json"
 
 # Seconds assumed for a test that has no recorded time, so that top-level tests start first
 DEFAULT_SECONDS = {"top": 600.0}
@@ -31,6 +34,9 @@ OUTPUT_GROUPS = 4
 # compile at -O2 than the top-level tests gain.
 MAKE_OPTIONS = ["OPT_GLOBAL=-O2"]
 
+# Line and branch points of the design and the cover properties of the checkers and the testbench
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+
 
 class Test:
     def __init__(self, build, name, seed, known):
@@ -40,6 +46,7 @@ class Test:
         self.known = known
         self.passed = False
         self.seconds = 0.0
+        self.cpu = 0.0
         self.reason = ""
 
     @property
@@ -78,16 +85,23 @@ def read_tests(build, folder):
 
 
 def run_limited(command, log_path, timeout, env=None):
-    """Run a command in its own process group, log its output, kill it at the time limit."""
+    """Run a command in its own process group, log its output, kill it at the time limit. Returns the
+    exit status (None on a time-out), whether it timed out, and the CPU seconds of it and its children."""
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True, env=env)
-        try:
-            return process.wait(timeout=timeout), False
-        except subprocess.TimeoutExpired:
+    start = time.time()
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, False, usage.ru_utime + usage.ru_stime
+        if time.time() - start > timeout:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None, True
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return None, True, usage.ru_utime + usage.ru_stime
+        time.sleep(min(0.2, 0.01 + (time.time() - start) / 20))
 
 
 def compiler_environment():
@@ -111,7 +125,7 @@ def clear_other_objects(out):
     stamp.write_text(wanted)
 
 
-def build(name, folder, timeout, cores):
+def build(name, folder, timeout, cores, coverage=False):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     clear_other_objects(out)
@@ -122,26 +136,37 @@ def build(name, folder, timeout, cores):
         "--output-groups", str(OUTPUT_GROUPS),
         "--Mdir", str(out.relative_to(ROOT)), "-o", "Vtb",
     ]
+    if coverage:
+        command += COVERAGE_OPTIONS
     for option in MAKE_OPTIONS:
         command += ["-MAKEFLAGS", option]
     start = time.time()
-    code, timed_out = run_limited(command, out / "build.log", timeout, compiler_environment())
+    code, timed_out, cpu = run_limited(command, out / "build.log", timeout, compiler_environment())
     if timed_out:
-        return False, f"build timed out after {timeout} s", time.time() - start
+        return False, f"build timed out after {timeout} s", time.time() - start, cpu
     if code != 0:
-        return False, f"build failed, see {(out / 'build.log').relative_to(ROOT)}", time.time() - start
-    return True, "", time.time() - start
+        return False, f"build failed, see {(out / 'build.log').relative_to(ROOT)}", time.time() - start, cpu
+    return True, "", time.time() - start, cpu
 
 
-def run(test, timeout):
+def coverage_database(test):
+    return COVERAGE / f"{test.build}.{test.name}.{test.seed}.dat"
+
+
+def run(test, timeout, coverage=False):
     out = BUILD / test.build
     log_path = out / f"{test.name}_{test.seed}.log"
     command = [
         str(out / "Vtb"), f"+test={test.name}", f"+seed={test.seed}",
         "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
     ]
+    if coverage:
+        database = coverage_database(test)
+        database.parent.mkdir(parents=True, exist_ok=True)
+        database.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{database}")
     start = time.time()
-    code, timed_out = run_limited(command, log_path, timeout)
+    code, timed_out, test.cpu = run_limited(command, log_path, timeout)
     test.seconds = time.time() - start
     lines = log_path.read_text(errors="replace").splitlines()
     if timed_out:
@@ -232,6 +257,31 @@ def write_times(history, tests):
     TIMES.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
 
+def write_cpu(builds, tests):
+    """CPU seconds of each build and test in the last run that ran it, for planning the CI run."""
+    try:
+        record = json.loads(CPU.read_text())
+    except (OSError, ValueError):
+        record = {}
+    for name, seconds in builds.items():
+        record[f"build {name}"] = seconds
+    for test in tests:
+        if test.cpu > 0:
+            record[test.label] = round(test.cpu, 1)
+    CPU.write_text(json.dumps(record, indent=1, sort_keys=True) + "\n")
+
+
+def write_results(tests):
+    """Outcome of each test in the last run that ran it, for the coverage report."""
+    try:
+        results = json.loads(RESULTS.read_text())
+    except (OSError, ValueError):
+        results = {}
+    for test in tests:
+        results[test.label] = "passed" if test.passed else ("known failure" if test.known else "failed")
+    RESULTS.write_text(json.dumps(results, indent=1, sort_keys=True) + "\n")
+
+
 def expected_seconds(test, history):
     if test.label in history:
         return history[test.label]
@@ -246,15 +296,17 @@ def report(test):
     else:
         status = "FAIL"
     detail = f"  ({test.reason})" if test.reason else ""
-    print(f"{status:10} {test.label:40} {test.seconds:7.1f} s{detail}", flush=True)
+    print(f"{status:10} {test.label:40} {test.seconds:7.1f} s {test.cpu:7.1f} s cpu{detail}", flush=True)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", help="run only tests whose build/name contains this text")
     parser.add_argument("--test", action="append", help="run exactly this build/name (repeatable)")
+    parser.add_argument("--seed", type=int, action="append", help="run only this seed of the selected tests (repeatable)")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per build and test, seconds")
+    parser.add_argument("--coverage", action="store_true", help="build with coverage and write a database per test")
     args = parser.parse_args()
 
     builds = find_builds()
@@ -263,6 +315,8 @@ def main():
         tests = {name: [t for t in group if args.only in f"{name}/{t.name}"] for name, group in tests.items()}
     if args.test:
         tests = {name: [t for t in group if f"{name}/{t.name}" in args.test] for name, group in tests.items()}
+    if args.seed:
+        tests = {name: [t for t in group if t.seed in args.seed] for name, group in tests.items()}
     tests = {name: group for name, group in tests.items() if group}
     everything = [t for group in tests.values() for t in group]
 
@@ -280,24 +334,26 @@ def main():
     print(f"building {len(tests)} testbench(es), {len(everything)} test(s), {jobs} jobs", flush=True)
     history = read_times()
     scheduler = Scheduler(jobs)
+    build_cpu = {}
 
     # Start the builds whose tests take longest first, each with its share of the cores
     for name in tests:
         expected = sum(expected_seconds(test, history) for test in tests[name])
         cores = build_cores(name, len(tests), jobs)
-        scheduler.add(expected, cores, build, name, builds[name], args.timeout, cores)
+        scheduler.add(expected, cores, build, name, builds[name], args.timeout, cores, args.coverage)
 
     for job, result in scheduler.results():
         if isinstance(result, Test):
             report(result)
             continue
         name = job.args[0]
-        ok, reason, seconds = result
-        print(f"{'BUILT' if ok else 'BUILD-FAIL':10} {name:40} {seconds:7.1f} s"
+        ok, reason, seconds, cpu = result
+        build_cpu[name] = round(cpu, 1)
+        print(f"{'BUILT' if ok else 'BUILD-FAIL':10} {name:40} {seconds:7.1f} s {cpu:7.1f} s cpu"
               + ("" if ok else f"  ({reason})"), flush=True)
         for test in tests[name]:
             if ok:
-                scheduler.add(expected_seconds(test, history), 1, run, test, args.timeout)
+                scheduler.add(expected_seconds(test, history), 1, run, test, args.timeout, args.coverage)
             else:
                 # A broken build fails every test in it, known issue or not
                 test.reason = reason
@@ -305,10 +361,13 @@ def main():
                 report(test)
 
     write_times(history, everything)
+    write_results(everything)
+    write_cpu(build_cpu, everything)
     known = [t for t in everything if t.known]
     for test in known:
         state = "passes now" if test.passed else "fails"
         print(f"known issue: {test.label} {state}: {test.known}")
+    print(f"cpu: {sum(build_cpu.values()) + sum(t.cpu for t in everything):.1f} s in builds and tests")
     passed = sum(1 for t in everything if t.passed)
     failed = sum(1 for t in everything if not t.passed and not t.known)
     print(f"{passed} passed, {failed} failed")
