@@ -21,7 +21,7 @@ ELAB_FILES ?= $(DESIGN_FILES)
 
 include tools/tools.mk
 
-.PHONY: all lint test elab mutants formal model clean
+.PHONY: all lint test elab coverage mutants formal model clean
 
 all: lint test elab
 
@@ -41,8 +41,12 @@ lint:
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; else echo "lint: passed"; fi; \
 	exit $$status
 
+# Every test build is instrumented for coverage, which make coverage then merges
 test:
-	python3 dv/run_tests.py $(TEST_ARGS)
+	python3 dv/run_tests.py --coverage $(TEST_ARGS)
+
+coverage:
+	python3 dv/coverage.py $(COVERAGE_ARGS)
 
 elab:
 	@mkdir -p $(BUILD)/elab
