@@ -10,4 +10,5 @@ dv/top/ref_model.sv
 dv/top/rx_model.sv
 dv/top/ref_host.sv
 dv/top/scoreboard.sv
+dv/top/stat_cover.sv
 dv/top/tb_top.sv

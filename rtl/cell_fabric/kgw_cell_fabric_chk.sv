@@ -291,6 +291,17 @@ module kgw_cell_fabric_chk
     end
   end
 
+  // A scheduled flit leaves a source whose best-effort flit is held
+  logic [NUM_SRC-1:0] scheduled_passes;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      scheduled_passes[s] = src_valid[s][SCHED] && src_ready[s][SCHED] && src_valid[s][BEST] && !src_ready[s][BEST];
+    end
+  end
+
+  c_scheduled_passes_best_effort: cover property (@(posedge clk) disable iff (!rst_n) scheduled_passes != '0);
+
 endmodule
 
 bind kgw_cell_fabric kgw_cell_fabric_chk #(

@@ -32,6 +32,10 @@ module kgw_egress_sched_chk
   input logic running,
   input logic change_armed,
   input logic hold_request,
+  input logic swap_event,
+  input logic [31:0] oper_cycle_time,
+  input logic step_valid,
+  input logic [LINEAR_W-1:0] step_offset,
 
   input logic [NUM_VCS-1:0] in_valid,
   input logic [NUM_VCS-1:0] in_ready,
@@ -127,6 +131,28 @@ module kgw_egress_sched_chk
   a_read_owned: assert property (@(posedge clk) disable iff (!rst_n) read_valid && read_ready |-> owned[read_handle]);
   a_free_owned: assert property (@(posedge clk) disable iff (!rst_n) free_valid && free_ready |-> owned[free_handle]);
 
+  // Track a preemptable frame between its first and last beat
+  logic preempt_open;
+  logic [LINEAR_W-1:0] step_size;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      preempt_open <= 1'b0;
+    end else if (preempt_tvalid && preempt_tready) begin
+      preempt_open <= !preempt_tlast;
+    end
+  end
+
+  assign step_size = step_offset[LINEAR_W-1] ? -step_offset : step_offset;
+
+  // Corner cases of the schedule
+  c_backward_step_in_cycle: cover property (@(posedge clk) disable iff (!rst_n)
+    running && step_valid && step_offset[LINEAR_W-1] && step_size < LINEAR_W'(oper_cycle_time));
+  c_step_over_cycle: cover property (@(posedge clk) disable iff (!rst_n)
+    running && step_valid && step_size > LINEAR_W'(oper_cycle_time));
+  c_swap_preempt_held: cover property (@(posedge clk) disable iff (!rst_n)
+    swap_event && hold_request && (preempt_open || preempt_tvalid));
+
 endmodule
 
 bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
@@ -155,6 +181,10 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .running(running),
   .change_armed(change_armed),
   .hold_request(hold_request),
+  .swap_event(swap_event),
+  .oper_cycle_time(oper_cycle_time),
+  .step_valid(time_bus.step_valid),
+  .step_offset(time_bus.step_offset),
   .in_valid(fabric_in.valid),
   .in_ready(fabric_in.ready),
   .in_flit(fabric_in.flit),

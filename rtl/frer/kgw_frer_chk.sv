@@ -2,6 +2,7 @@
 
 module kgw_frer_chk
   import kgw_pkg::*;
+  import kgw_frer_pkg::*;
 (
   input logic clk,
   input logic rst_n,
@@ -18,7 +19,13 @@ module kgw_frer_chk
   input logic paused,
   input logic frame_in_flight,
   input logic table_req_ready,
-  input logic csr_req_ready
+  input logic csr_req_ready,
+  input logic compute_valid,
+  input frer_request_t compute_request,
+  input frer_tally_t computed_tally,
+  input logic write_valid,
+  input frer_op_e write_op,
+  input stream_t write_stream
 );
 
   // One admission per clock
@@ -73,6 +80,44 @@ module kgw_frer_chk
   a_paused_bound: assert property (@(posedge clk) disable iff (!rst_n)
     pause_open && pause_clocks == 7'd64 |-> paused);
 
+  // Last passed number of each stream, and whether a timeout has reset it since
+  logic [NUM_STREAMS-1:0] stream_seen;
+  logic [NUM_STREAMS-1:0] stream_timed_out;
+  logic [SEQ_W-1:0] last_passed[NUM_STREAMS];
+  logic frame_passed;
+  logic wrap_after_outage;
+
+  assign frame_passed = compute_valid && compute_request.op == OP_FRAME && computed_tally.passed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_seen <= '0;
+      stream_timed_out <= '0;
+    end else if (compute_valid) begin
+      if (computed_tally.reset) begin
+        stream_timed_out[compute_request.stream] <= 1'b1;
+      end
+      if (frame_passed) begin
+        stream_seen[compute_request.stream] <= 1'b1;
+        stream_timed_out[compute_request.stream] <= 1'b0;
+        last_passed[compute_request.stream] <= compute_request.sequence_number;
+      end
+    end
+  end
+
+  // A number below the last one passed, taken after a timeout, means the tag wrapped in the outage
+  assign wrap_after_outage = frame_passed && stream_seen[compute_request.stream]
+      && (stream_timed_out[compute_request.stream] || computed_tally.reset)
+      && compute_request.sequence_number < last_passed[compute_request.stream];
+
+  c_wrap_during_outage: cover property (@(posedge clk) disable iff (!rst_n) wrap_after_outage);
+
+  // A frame and a walker visit of one stream in adjacent pipeline stages
+  c_walker_meets_frame: cover property (@(posedge clk) disable iff (!rst_n)
+    compute_valid && write_valid && write_stream == compute_request.stream
+    && ((compute_request.op == OP_FRAME && write_op == OP_WALK)
+        || (compute_request.op == OP_WALK && write_op == OP_FRAME)));
+
 endmodule
 
 bind kgw_frer kgw_frer_chk u_frer_chk (
@@ -91,5 +136,11 @@ bind kgw_frer kgw_frer_chk u_frer_chk (
   .paused(tables.paused),
   .frame_in_flight(frame_in_flight),
   .table_req_ready(tables.req_ready),
-  .csr_req_ready(csr.req_ready)
+  .csr_req_ready(csr.req_ready),
+  .compute_valid(compute_valid),
+  .compute_request(compute_request),
+  .computed_tally(computed_tally),
+  .write_valid(write_valid),
+  .write_op(write_op),
+  .write_stream(write_stream)
 );

@@ -15,6 +15,8 @@ module kgw_packer_chk
   input queue_state_t   current,
   input logic           p2_valid,
   input queue_op_e      p2_op,
+  input queue_t         p1_queue,
+  input queue_t         p2_queue,
   input queue_state_t   p2_state,
 
   // Fabric
@@ -204,6 +206,11 @@ module kgw_packer_chk
   a_list_room: assert property ((list_push & ~list_room) == '0)
     else $error("send list overflow");
 
+  // Enqueue and pop of one queue in adjacent clocks
+  c_enqueue_pop_adjacent: cover property (@(posedge clk) disable iff (!rst_n)
+    p1_valid && p2_valid && p1_queue == p2_queue
+    && ((p1_op == QOP_ENQUEUE && p2_op == QOP_POP) || (p1_op == QOP_POP && p2_op == QOP_ENQUEUE)));
+
 endmodule
 
 bind kgw_packer kgw_packer_chk u_packer_chk (
@@ -216,6 +223,8 @@ bind kgw_packer kgw_packer_chk u_packer_chk (
   .current(u_queue.current),
   .p2_valid(u_queue.p2_valid),
   .p2_op(u_queue.p2_op),
+  .p1_queue(u_queue.p1_queue),
+  .p2_queue(u_queue.p2_queue),
   .p2_state(u_queue.p2_state),
   .in_valid(fabric_in.valid[VC_SCHEDULED]),
   .in_ready(fabric_in.ready[VC_SCHEDULED]),
