@@ -7,11 +7,11 @@ task automatic test_packing();
   longint cycle = 125000;
   longint offsets[$];
   int streams[$];
-  int cycles = 200;
+  int cycles = 50;
   int used[$] = '{10, 11, 12};
   longint start_clock;
-  $display("packing: six channels at 80%% load, 200 cycles of %0d ns", cycle);
-  $display("packing: host bulk traffic is not applied, because the block has no host port yet");
+  $display("packing: six channels at 80%% load, %0d cycles of %0d ns", cycles, cycle);
+  $display("packing: no host bulk traffic, which packing_bulk adds in its 200-cycle run");
   bring_up();
   watchdog_clocks = 12_000_000;
 
@@ -39,9 +39,9 @@ task automatic test_packing();
   end
 
   start_clock = time_track.clock;
-  for (int n = 0; n < cycles; n += 20) begin
-    wait_until_ns(base + (n + 20) * cycle);
-    $display("packing: cycle %0d, %0d containers, %0d records, %0d errors", n + 20, sb.containers_seen[0],
+  for (int n = 10; n <= cycles; n += 10) begin
+    wait_until_ns(base + n * cycle);
+    $display("packing: cycle %0d, %0d containers, %0d records, %0d errors", n, sb.containers_seen[0],
              sb.records_seen, sb.errors + tb_errors);
   end
   for (int c = 0; c < CHANNELS; c++) begin
