@@ -15,6 +15,10 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "units.txt"
 WORK = ROOT / "build" / "mutants"
 
+# Build each copy as make test builds its unit, so that the compiler cache holds every group that the
+# fault leaves unchanged
+BUILD_OPTIONS = ["--coverage"]
+
 
 def enabled_units():
     # Units whose own tests pass take part in CI
@@ -60,33 +64,38 @@ def make_copy(row):
 def run_one(row, timeout, find=False):
     copy, reason = make_copy(row)
     if copy is None:
-        return row, reason, ""
+        return row, reason, "", 0.0
 
-    # Run the catching test on the copy
-    build, test = row["test"].split()[0], row["test"]
+    # Run the catching test on the copy, at the seed the table names, or at every seed of the test
+    words = row["test"].split()
+    build = words[0]
     command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--test", build, "--timeout", str(timeout)]
+    command += BUILD_OPTIONS
+    if len(words) > 1:
+        command += ["--seed", words[1]]
     if find:
         # Run every test of the unit to find one that catches the fault
         command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--only", build.split("/")[0] + "/",
-                   "--timeout", str(timeout)]
+                   "--timeout", str(timeout)] + BUILD_OPTIONS
     result = subprocess.run(command, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     output = result.stdout
+    cpu = sum(float(value) for value in re.findall(r"^cpu: ([0-9.]+) s", output, re.MULTILINE))
     if "BUILD-FAIL" in output:
-        return row, "no build", output
+        return row, "no build", output, cpu
     if "timed out" in output:
-        return row, "survived (time-out is no kill)", output
+        return row, "survived (time-out is no kill)", output, cpu
     counts = re.findall(r"^(\d+) passed, (\d+) failed$", output, re.MULTILINE)
     if not counts:
-        return row, "unreadable result", output
+        return row, "unreadable result", output, cpu
     passed, failed = (int(value) for value in counts[-1])
     if failed > 0:
         if find:
-            catchers = sorted(set(re.findall(r"^FAIL\s+(\S+) seed", output, re.MULTILINE)))
-            return row, "killed by " + " ".join(catchers), output
-        return row, "killed", output
+            catchers = sorted(set(re.findall(r"^FAIL\s+(\S+ seed \d+)", output, re.MULTILINE)))
+            return row, "killed by " + ", ".join(catchers), output, cpu
+        return row, "killed", output, cpu
     if passed > 0:
-        return row, "survived", output
-    return row, "unreadable result", output
+        return row, "survived", output, cpu
+    return row, "unreadable result", output, cpu
 
 
 def main():
@@ -111,8 +120,9 @@ def main():
     if args.find is not None:
         selected = [row for row in rows if row["id"] in args.find]
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            for row, outcome, _ in pool.map(lambda r: run_one(r, args.timeout, True), selected):
-                print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {outcome}", flush=True)
+            for row, outcome, output, cpu in pool.map(lambda r: run_one(r, args.timeout, True), selected):
+                print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {outcome}, {cpu:.1f} s cpu", flush=True)
+                (WORK / f"m{row['id']}_find.log").write_text(output)
         return 0
     waived = [row for row in selected if row["status"].startswith("waived")]
     equivalent = [row for row in selected if row["status"].startswith("equivalent")]
@@ -124,8 +134,9 @@ def main():
     failures = []
     known = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, output in pool.map(lambda r: run_one(r, args.timeout), selected):
-            print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']:16} {outcome}", flush=True)
+        for row, outcome, output, cpu in pool.map(lambda r: run_one(r, args.timeout), selected):
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']:16} {outcome}, "
+                  f"{cpu:.1f} s cpu", flush=True)
             if outcome == "killed":
                 killed += 1
                 continue
