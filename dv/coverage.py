@@ -15,6 +15,7 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 OUT = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.tsv"
+UNINSTRUMENTED = ROOT / "dv" / "coverage.vlt"
 
 # Targets of the requirements, in percent
 LINE_TARGET = 90.0
@@ -24,8 +25,20 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
 def read_exclusions():
-    """Rows of FILE-PATTERN, LINE-TEXT (or *), REASON."""
+    """Rows of FILE-PATTERN, LINE-TEXT (or *), REASON, after the files that the builds leave uninstrumented,
+    each with the comment above it as its reason. A database from a build without the configuration file
+    still gets those files excluded."""
     rows = []
+    reason = ""
+    for line in UNINSTRUMENTED.read_text().splitlines():
+        match = re.match(r'\s*coverage_off\s+-file\s+"([^"]+)"\s*$', line)
+        if line.strip().startswith("//"):
+            reason = line.strip()[2:].strip()
+        elif match:
+            rows.append({"pattern": match.group(1), "text": "*", "reason": f"not instrumented, {reason}",
+                         "lines": 0, "branches": 0})
+        elif line.strip() and not line.startswith("`verilator_config"):
+            raise SystemExit(f"coverage: cannot read {UNINSTRUMENTED.relative_to(ROOT)}: {line}")
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue

@@ -35,7 +35,7 @@ OUTPUT_GROUPS = 4
 MAKE_OPTIONS = ["OPT_GLOBAL=-O2"]
 
 # Line and branch points of the design and the cover properties of the checkers and the testbench
-COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 
 class Test:
