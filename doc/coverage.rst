@@ -32,17 +32,22 @@ its last run.
 Exclusions
 ----------
 
-``dv/coverage_exclusions.tsv`` holds every exclusion, one line each, with a
-file pattern, the text of the excluded line (or ``*`` for the whole file) and
-the reason. Lines are matched by their text, so an exclusion stays on its
-line when the code around it moves. The report gives the number of lines and
-branches that each exclusion took.
+The builds leave the testbench, the bound checkers and the memory macro
+models uninstrumented (``dv/coverage.vlt``), with the reason above each
+pattern, and ``make coverage`` also excludes those files from any database
+that has them. Every other exclusion is a line of
+``dv/coverage_exclusions.tsv``, with a file pattern, the text of the excluded
+line (or ``*`` for the whole file) and the reason. Lines are matched by their
+text, so an exclusion stays on its line when the code around it moves. The
+report gives the number of lines and branches that each exclusion took.
 
 .. list-table::
    :header-rows: 1
 
    * - Excluded
      - Reason
+   * - Testbench (``dv/``)
+     - Not part of the RTL
    * - Bound checkers (``rtl/*/*_chk.sv``)
      - Verification code that is not taped out
    * - Memory macro models (``rtl/macros/``)
