@@ -4,25 +4,32 @@ SBY ?= sby
 BUILD_ROOT ?= $(abspath ../build)
 
 CELL_FABRIC_TASKS := ownership tracking bound reach
+FRER_TASKS := once reach
 
-.PHONY: all cell_fabric clean
+UNITS := cell_fabric frer
+JOBS := $(addprefix cell_fabric.,$(CELL_FABRIC_TASKS)) \
+	$(addprefix frer.,$(FRER_TASKS))
 
-all: cell_fabric
+.PHONY: all $(UNITS) $(JOBS) clean
+
+all: $(UNITS)
 
 cell_fabric: $(addprefix cell_fabric.,$(CELL_FABRIC_TASKS))
+frer: $(addprefix frer.,$(FRER_TASKS))
 
 # Run one task and accept only a proof, a passed bounded check or every cover reached
-cell_fabric.%:
-	@mkdir -p $(BUILD_ROOT)/cell_fabric/formal
-	@echo "formal: cell_fabric $* started"
-	@cd cell_fabric && $(SBY) -f -d $(BUILD_ROOT)/cell_fabric/formal/$* cell_fabric.sby $* \
-		> $(BUILD_ROOT)/cell_fabric/formal/$*.log 2>&1; \
+$(JOBS):
+	@unit=$(word 1,$(subst ., ,$@)); task=$(word 2,$(subst ., ,$@)); \
+	out=$(BUILD_ROOT)/$$unit/formal; \
+	mkdir -p $$out; \
+	echo "formal: $$unit $$task started"; \
+	cd $$unit && $(SBY) -f -d $$out/$$task $$unit.sby $$task > $$out/$$task.log 2>&1; \
 	status=$$?; \
-	grep -E "summary|DONE" $(BUILD_ROOT)/cell_fabric/formal/$*.log | sed 's/^SBY [0-9:]* \[[^]]*\] /  /'; \
-	if [ $$status -ne 0 ] || ! grep -q "DONE (PASS, rc=0)" $(BUILD_ROOT)/cell_fabric/formal/$*.log; then \
-		echo "formal: cell_fabric $* FAILED"; exit 1; \
+	grep -E "summary|DONE" $$out/$$task.log | sed 's/^SBY [0-9:]* \[[^]]*\] /  /'; \
+	if [ $$status -ne 0 ] || ! grep -q "DONE (PASS, rc=0)" $$out/$$task.log; then \
+		echo "formal: $$unit $$task FAILED"; exit 1; \
 	fi; \
-	echo "formal: cell_fabric $* passed"
+	echo "formal: $$unit $$task passed"
 
 clean:
-	rm -rf $(BUILD_ROOT)/cell_fabric/formal
+	rm -rf $(addsuffix /formal,$(addprefix $(BUILD_ROOT)/,$(UNITS)))
