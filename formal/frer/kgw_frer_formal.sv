@@ -386,7 +386,7 @@ module kgw_frer_formal
 `endif
 
 `ifdef REACH
-  // Reach a discarded duplicate and a pass after a timeout
+  // Reach a pass just after the followed one, a discarded duplicate and a pass after a timeout
   always_comb begin
     if (!first_clock) begin
       cover (counted && seen && passes == '0 && elapsed == '0);
