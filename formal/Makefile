@@ -5,10 +5,12 @@ BUILD_ROOT ?= $(abspath ../build)
 
 CELL_FABRIC_TASKS := ownership tracking bound reach
 FRER_TASKS := once reach
+BUF_MGR_TASKS := free_list admission ownership reach
 
-UNITS := cell_fabric frer
+UNITS := cell_fabric frer buf_mgr
 JOBS := $(addprefix cell_fabric.,$(CELL_FABRIC_TASKS)) \
-	$(addprefix frer.,$(FRER_TASKS))
+	$(addprefix frer.,$(FRER_TASKS)) \
+	$(addprefix buf_mgr.,$(BUF_MGR_TASKS))
 
 .PHONY: all $(UNITS) $(JOBS) clean
 
@@ -16,6 +18,7 @@ all: $(UNITS)
 
 cell_fabric: $(addprefix cell_fabric.,$(CELL_FABRIC_TASKS))
 frer: $(addprefix frer.,$(FRER_TASKS))
+buf_mgr: $(addprefix buf_mgr.,$(BUF_MGR_TASKS))
 
 # Run one task and accept only a proof, a passed bounded check or every cover reached
 $(JOBS):
