@@ -62,7 +62,20 @@ module kgw_buf_mgr_chk
     input logic        [              2:0]                cache_count,
     input logic                                           spill_push,
     input logic                                           spill_ready,
-    input logic        [ CELL_COUNT_W-1:0]                ring_count
+    input logic        [ CELL_COUNT_W-1:0]                ring_count,
+    input logic                                           list_filling,
+    input logic                                           ring_write,
+    input logic        [       CELL_W-1:0]                ring_addr,
+    input logic        [       CELL_W-1:0]                ring_wdata,
+    input logic        [       CELL_W-1:0]                ring_head,
+    input logic                                           ring_returning,
+    input logic        [       CELL_W-1:0]                ring_rdata,
+    input logic        [       CELL_W-1:0]                cache_entry        [4],
+    input logic        [              1:0]                cache_read_ptr,
+    input logic        [       CELL_W-1:0]                spill_entry        [4],
+    input logic        [              1:0]                spill_read_ptr,
+    input logic        [              2:0]                spill_count,
+    input logic        [       CELL_W-1:0]                spill_handle
 );
 
   localparam int unsigned ALLOC_LATENCY = 6;
@@ -258,6 +271,238 @@ module kgw_buf_mgr_chk
   a_ring_bounds :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= CELL_COUNT_W'(NUM_CELLS))
   else $error("free-list ring count %0d out of range", ring_count);
+
+  // Every free cell is held once by the free list
+  // The ring RAM is a macro, so its writes are mirrored here. A cell is counted in the ring, the
+  // cache, the free-side cache, the ring read in flight, the free accepted last clock and the
+  // allocation answer, which together must hold exactly the cells that no client owns.
+  localparam int unsigned CACHE_DEPTH = 4;
+
+  logic [CELL_W-1:0] ring_shadow[NUM_CELLS];
+  logic [2:0] list_copies[NUM_CELLS];
+  logic list_mismatch;
+  logic [CELL_W-1:0] list_mismatch_cell;
+
+  always_ff @(posedge clk) begin
+    if (ring_write) begin
+      ring_shadow[ring_addr] <= ring_wdata;
+    end
+  end
+
+  always_comb begin
+    for (int handle = 0; handle < NUM_CELLS; handle++) begin
+      list_copies[handle] = '0;
+    end
+    for (int slot = 0; slot < NUM_CELLS; slot++) begin
+      logic [CELL_W-1:0] offset;
+      offset = CELL_W'(slot) - ring_head;
+      if (CELL_COUNT_W'(offset) < ring_count) begin
+        list_copies[ring_shadow[slot]] += 1'b1;
+      end
+    end
+    for (int slot = 0; slot < CACHE_DEPTH; slot++) begin
+      if (3'(slot) < cache_count) begin
+        list_copies[cache_entry[2'(cache_read_ptr + 2'(slot))]] += 1'b1;
+      end
+      if (3'(slot) < spill_count) begin
+        list_copies[spill_entry[2'(spill_read_ptr + 2'(slot))]] += 1'b1;
+      end
+    end
+    if (ring_returning) begin
+      list_copies[ring_rdata] += 1'b1;
+    end
+    if (spill_push) begin
+      list_copies[spill_handle] += 1'b1;
+    end
+    if (alloc_taken) begin
+      list_copies[alloc_resp_handle] += 1'b1;
+    end
+
+    list_mismatch = 1'b0;
+    list_mismatch_cell = '0;
+    for (int handle = 0; handle < NUM_CELLS; handle++) begin
+      if (list_copies[handle] != 3'(!owned[handle])) begin
+        list_mismatch = 1'b1;
+        list_mismatch_cell = CELL_W'(handle);
+      end
+    end
+  end
+
+  a_free_list_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) !list_filling |-> !list_mismatch)
+  else $error("cell %0d held %0d times by the free list while owned %0b", list_mismatch_cell,
+              list_copies[list_mismatch_cell], owned[list_mismatch_cell]);
+
+  // Admission by the rules
+  // Each allocation is judged against the accounts as they stood when it was accepted. Answers,
+  // frees and register and table writes reach the model six clocks after their handshake, so in the
+  // clock of an answer the model holds everything accepted before that allocation. An allocation
+  // accepted up to five clocks before an ALPHA_SHIFT write may use either value.
+  localparam int unsigned ALPHA_W = 4;
+  localparam logic [CSR_ADDR_W-1:0] REG_ALPHA_SHIFT = 10'h004;
+
+  logic [ALLOC_LATENCY-1:0] free_due;
+  logic [CELL_W-1:0] free_due_cell[ALLOC_LATENCY];
+  logic [ALLOC_LATENCY-1:0] reservation_due;
+  logic [ACCOUNT_W-1:0] reservation_due_index[ALLOC_LATENCY];
+  int unsigned reservation_due_value[ALLOC_LATENCY];
+  logic [ALLOC_LATENCY-1:0] alpha_due;
+  logic signed [ALPHA_W-1:0] alpha_due_value[ALLOC_LATENCY];
+  logic [ACCOUNT_W-1:0] account_due[ALLOC_LATENCY];
+  logic alpha_fire;
+  logic [ACCOUNT_W-1:0] fired_account;
+
+  always_comb begin
+    fired_account = '0;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (alloc_fire[client]) begin
+        fired_account = alloc_account[client];
+      end
+    end
+  end
+
+  assign alpha_fire = csr_req_valid && csr_req_ready && csr_req_write
+      && csr_req_addr == REG_ALPHA_SHIFT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_due <= '0;
+      reservation_due <= '0;
+      alpha_due <= '0;
+    end else begin
+      free_due <= {free_due[ALLOC_LATENCY-2:0], free_taken};
+      reservation_due <= {reservation_due[ALLOC_LATENCY-2:0], table_write_fire};
+      alpha_due <= {alpha_due[ALLOC_LATENCY-2:0], alpha_fire};
+    end
+    free_due_cell[0] <= freed_cell;
+    reservation_due_index[0] <= table_req_index[ACCOUNT_W-1:0];
+    reservation_due_value[0] <= 32'(table_req_data[CELL_COUNT_W-1:0]);
+    alpha_due_value[0] <= csr_req_wdata[ALPHA_W-1:0];
+    account_due[0] <= fired_account;
+    for (int stage = 1; stage < ALLOC_LATENCY; stage++) begin
+      free_due_cell[stage] <= free_due_cell[stage-1];
+      reservation_due_index[stage] <= reservation_due_index[stage-1];
+      reservation_due_value[stage] <= reservation_due_value[stage-1];
+      alpha_due_value[stage] <= alpha_due_value[stage-1];
+      account_due[stage] <= account_due[stage-1];
+    end
+  end
+
+  int unsigned model_reservation[NUM_ACCOUNTS];
+  int unsigned model_reserved[NUM_ACCOUNTS];
+  int unsigned model_shared[NUM_ACCOUNTS];
+  int unsigned model_free;
+  logic signed [ALPHA_W-1:0] model_alpha;
+  logic model_shared_class[NUM_CELLS];
+  logic [ACCOUNT_W-1:0] model_account[NUM_CELLS];
+
+  // Threshold of the shared pool for one alpha
+  function automatic longint pool_threshold(input longint pool, input logic signed [ALPHA_W-1:0] shift);
+    if (pool <= 0) begin
+      return 0;
+    end
+    return (shift >= 0) ? (pool <<< shift) : (pool >>> (-shift));
+  endfunction
+
+  logic answer_due;
+  logic [ACCOUNT_W-1:0] judged_account;
+  logic judged_in_range;
+  logic judged_reserved;
+  logic judged_shared_old;
+  logic judged_shared_new;
+  logic alpha_open;
+  logic signed [ALPHA_W-1:0] alpha_new;
+  longint judged_pool;
+  int unsigned reservation_sum;
+
+  assign answer_due = |alloc_resp_valid;
+  assign judged_account = account_due[ALLOC_LATENCY-1];
+
+  always_comb begin
+    judged_pool = longint'(model_free);
+    reservation_sum = 0;
+    for (int account = 0; account < NUM_ACCOUNTS; account++) begin
+      reservation_sum += model_reservation[account];
+      if (model_reservation[account] > model_reserved[account]) begin
+        judged_pool -= longint'(model_reservation[account] - model_reserved[account]);
+      end
+    end
+
+    // Find an ALPHA_SHIFT write taken in the five clocks after this allocation
+    alpha_open = 1'b0;
+    alpha_new = model_alpha;
+    for (int stage = 0; stage < ALLOC_LATENCY; stage++) begin
+      if (alpha_due[stage]) begin
+        alpha_open = 1'b1;
+        alpha_new = alpha_due_value[stage];
+      end
+    end
+
+    judged_in_range = 32'(judged_account) < NUM_ACCOUNTS;
+    judged_reserved = judged_in_range && model_free != 0
+        && model_reserved[judged_account] < model_reservation[judged_account];
+    judged_shared_old = judged_in_range && model_free != 0 && !judged_reserved
+        && longint'(model_shared[judged_account]) < pool_threshold(judged_pool, model_alpha);
+    judged_shared_new = judged_in_range && model_free != 0 && !judged_reserved
+        && longint'(model_shared[judged_account]) < pool_threshold(judged_pool, alpha_new);
+  end
+
+  a_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    answer_due |-> (alloc_resp_ok == (judged_reserved || judged_shared_old))
+        || (alpha_open && alloc_resp_ok == (judged_reserved || judged_shared_new)))
+  else $error("allocation for account %0d answered ok %0b against the rules", $sampled(judged_account),
+              $sampled(alloc_resp_ok));
+
+  // Apply the answer, then the frees and writes taken six clocks ago
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int account = 0; account < NUM_ACCOUNTS; account++) begin
+        model_reservation[account] <= 0;
+        model_reserved[account] <= 0;
+        model_shared[account] <= 0;
+      end
+      model_free <= NUM_CELLS;
+      model_alpha <= '0;
+    end else begin
+      int unsigned reserved_next[NUM_ACCOUNTS];
+      int unsigned shared_next[NUM_ACCOUNTS];
+      int unsigned free_next;
+      reserved_next = model_reserved;
+      shared_next = model_shared;
+      free_next = model_free;
+      if (answer_due && alloc_resp_ok) begin
+        model_shared_class[alloc_resp_handle] <= !judged_reserved;
+        model_account[alloc_resp_handle] <= judged_account;
+        if (judged_reserved) begin
+          reserved_next[judged_account] += 1;
+        end else begin
+          shared_next[judged_account] += 1;
+        end
+        free_next -= 1;
+      end
+      if (free_due[ALLOC_LATENCY-1]) begin
+        if (model_shared_class[free_due_cell[ALLOC_LATENCY-1]]) begin
+          shared_next[model_account[free_due_cell[ALLOC_LATENCY-1]]] -= 1;
+        end else begin
+          reserved_next[model_account[free_due_cell[ALLOC_LATENCY-1]]] -= 1;
+        end
+        free_next += 1;
+      end
+      model_reserved <= reserved_next;
+      model_shared <= shared_next;
+      model_free <= free_next;
+      if (reservation_due[ALLOC_LATENCY-1]
+          && reservation_sum - model_reservation[reservation_due_index[ALLOC_LATENCY-1]]
+             + reservation_due_value[ALLOC_LATENCY-1] <= RESERVATION_LIMIT) begin
+        model_reservation[reservation_due_index[ALLOC_LATENCY-1]]
+            <= reservation_due_value[ALLOC_LATENCY-1];
+      end
+      if (alpha_due[ALLOC_LATENCY-1]) begin
+        model_alpha <= alpha_due_value[ALLOC_LATENCY-1];
+      end
+    end
+  end
 
   // Table and register answers
   a_table_answer :
@@ -528,5 +773,18 @@ bind kgw_buf_mgr kgw_buf_mgr_chk #(
     .cache_count(u_free_list.cache_count),
     .spill_push(push_valid),
     .spill_ready(u_free_list.spill_ready),
-    .ring_count(u_free_list.ring_count)
+    .ring_count(u_free_list.ring_count),
+    .list_filling(u_free_list.filling),
+    .ring_write(u_free_list.ram_en && u_free_list.ram_we),
+    .ring_addr(u_free_list.ram_addr),
+    .ring_wdata(u_free_list.ram_wdata),
+    .ring_head(u_free_list.ring_head),
+    .ring_returning(u_free_list.read_returning),
+    .ring_rdata(u_free_list.ram_rdata),
+    .cache_entry(u_free_list.cache),
+    .cache_read_ptr(u_free_list.cache_read_ptr),
+    .spill_entry(u_free_list.u_spill.storage),
+    .spill_read_ptr(u_free_list.u_spill.read_ptr),
+    .spill_count(u_free_list.u_spill.count),
+    .spill_handle(push_handle)
 );
