@@ -8,6 +8,7 @@ module kgw_egress_sched_chk
   input logic rst_n,
   input logic operational,
   input time_t now,
+  input logic step_valid,
 
   input logic [31:0] express_tdata,
   input logic [3:0] express_tkeep,
@@ -81,6 +82,48 @@ module kgw_egress_sched_chk
   a_preempt_open: assert property (@(posedge clk) disable iff (!rst_n) start_preempt |-> gate_state[chosen_tc] && !express_mask[chosen_tc]);
   a_one_start: assert property (@(posedge clk) disable iff (!rst_n) !(start_express && start_preempt));
 
+  // An express frame ends before its gate closes
+  // The end of the last express frame of each class is kept. A gate's state falls in the second
+  // clock after the first clock whose time reached the close, so the close is at or before the
+  // time of two clocks back, and a frame that ends later surely ran past it. A time step moves
+  // the close against the kept ends, so it voids them and the check rests for three clocks.
+  time_t [NUM_TC-1:0] express_end;
+  logic [NUM_TC-1:0] express_live;
+  logic [NUM_TC-1:0] gate_before;
+  time_t now_before;
+  time_t now_two_before;
+  logic [1:0] step_rest;
+
+  always_ff @(posedge clk) begin
+    now_before <= now;
+    now_two_before <= now_before;
+    gate_before <= gate_state;
+    if (!rst_n || step_valid) begin
+      express_live <= '0;
+      step_rest <= 2'd3;
+    end else begin
+      if (step_rest != '0) begin
+        step_rest <= step_rest - 1'b1;
+      end
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        if (start_express && chosen_tc == TC_W'(tc)) begin
+          express_end[tc] <= now + wire_time[tc];
+          express_live[tc] <= 1'b1;
+        end else if (express_live[tc] && time_reached(now_two_before, express_end[tc])) begin
+          express_live[tc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar tc = 0; tc < NUM_TC; tc++) begin : g_express_close
+    a_express_close: assert property (@(posedge clk) disable iff (!rst_n)
+      gate_before[tc] && !gate_state[tc] && express_live[tc] && step_rest == '0
+          |-> time_reached(now_two_before, express_end[tc]))
+    else $error("express frame of class %0d ends at %0d, after its gate closed by %0d", tc,
+                $sampled(express_end[tc]), $sampled(now_two_before));
+  end
+
   // Hold only under a running or armed schedule, and every gate open without one
   a_hold_needs_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running && !change_armed |-> !hold_request);
   a_open_without_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running |-> gate_state == '1);
@@ -134,6 +177,7 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .rst_n(rst_n),
   .operational(operational),
   .now(now),
+  .step_valid(time_bus.step_valid),
   .express_tdata(tx_express_tdata),
   .express_tkeep(tx_express_tkeep),
   .express_tlast(tx_express_tlast),
