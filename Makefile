@@ -61,9 +61,13 @@ synth:
 mutants:
 	python3 dv/mutants/run.py $(MUTANT_ARGS)
 
-# Run the SymbiYosys proofs
+# Run the SymbiYosys proofs, then the same properties as assertions in simulation, and fail if either fails
 formal:
-	$(MAKE) -C formal
+	@status=0; \
+	$(MAKE) -C formal || status=1; \
+	$(MAKE) properties || status=1; \
+	if [ $$status -ne 0 ]; then echo "formal: FAILED"; else echo "formal: passed"; fi; \
+	exit $$status
 
 model:
 	$(MAKE) -C model

@@ -374,7 +374,16 @@ accepted before ``operational``, and that the free-list caches never overflow or
 underflow. In every clock where the account pipeline is empty and no answer is
 being given, it recounts ``free_cells``, the reservation sum and ``free_shared``
 from the class and account recorded for each allocated cell, and compares them
-with the unit's counters.
+with the unit's counters. In every clock after the init sweep it also counts
+where each cell is held in the free list (ring, caches, the ring read in
+flight, the free and the answer in flight) and requires exactly one place for
+every cell that no client owns. It judges every allocation answer against the
+admission rules above, from the accounts as they stood when the allocation was
+accepted, and allows either ``ALPHA_SHIFT`` value for an allocation accepted in
+the five clocks before a write of it.
+
+The free list, admission and cell ownership are also proved at a small size
+(``make formal``), as described in the Formal proofs chapter.
 
 The unit testbench (``dv/unit/buf_mgr``) predicts every allocation answer and
 every ``TABLE_ACCOUNT`` read from a model of the admission rules above, and

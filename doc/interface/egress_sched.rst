@@ -623,5 +623,8 @@ tagged frames, and at the end of each test it requires exactly one report
 for every tagged frame sent and none for a tagged frame dropped. The
 ``oversize`` and ``window_oversize`` tests send tagged frames that are
 dropped at entry, at the head by a lowered ``max_length`` and at the head by
-the window rule. No make target measures this unit's coverage yet, and formal
-proofs and a top-level run have not been done for it.
+the window rule. The checker ``kgw_egress_sched_chk`` keeps the end of the
+last express frame of each class and reports it when the class's gate state
+falls at a time that frame had not yet reached (see the Formal proofs
+chapter). No make target measures this unit's coverage yet, and formal proofs
+and a top-level run have not been done for it.

@@ -267,6 +267,12 @@ at random in every test. A background walker visit may count a reset that
 the model has not yet applied, and the counter check allows exactly that one
 extra reset on a stream that has expired.
 
+The checker ``kgw_frer_chk`` keeps the last 64 passes of tagged frames of
+every enabled stream since the stream's last table write, with the tick of
+each pass, and reports a pass of a number among them unless the stream's
+timeout could have expired since. Recovery is also proved at a small size
+(``make formal``), as described in the Formal proofs chapter.
+
 .. list-table:: Tests
    :header-rows: 1
 
