@@ -37,10 +37,11 @@ missing tool all fail the task. Each task leaves its log in
 per test in ``build/properties/`` and ends with a line that counts the passed
 and failed tests. The simulator and its options are set in ``tools/``.
 
-On three cores, ``make -C formal`` took 6 minutes 49 seconds for all 12 tasks,
-one after the other, and ``make properties`` took 1 minute 43 seconds for its
-55 tests. The longest tasks were the two covers (``buf_mgr.reach`` 148 s,
-most of it writing the traces) and the FRER induction (59 s).
+On three cores, ``make formal`` took 7 minutes 54 seconds: the ten proof
+tasks one after the other, then the 55 tests of ``make properties`` (1 minute
+43 seconds when run alone). The longest tasks were ``cell_fabric.ownership``
+(96 s), ``buf_mgr.reach`` (87 s, most of it writing the traces) and
+``frer.once`` (66 s).
 
 Sizes
 -----
