@@ -274,6 +274,12 @@ extra reset on a stream that has expired. The number of clocks with
 ``timeout_reset`` high must equal the model's resets by timeout plus those
 allowed walker resets.
 
+The checker ``kgw_frer_chk`` keeps the last 64 passes of tagged frames of
+every enabled stream since the stream's last table write, with the tick of
+each pass, and reports a pass of a number among them unless the stream's
+timeout could have expired since. Recovery is also proved at a small size
+(``make formal``), as described in the Formal proofs chapter.
+
 .. list-table:: Tests
    :header-rows: 1
 
