@@ -57,6 +57,24 @@ elab:
 synth:
 	@$(SYNTH_RUN)
 
+# Lay out each unit and prove its synthesized and routed netlists equal to the RTL
+.PHONY: pnr pnr-equiv
+pnr:
+	@$(PNR_RUN)
+
+pnr-equiv:
+	@$(PNR_EQUIV_RUN)
+
+# Run one top-level test and the reset check from unknown state on the netlist of make synth
+.PHONY: gate gate-top gate-reset-x
+gate: gate-reset-x gate-top
+
+gate-top:
+	@$(GATE_TOP_RUN)
+
+gate-reset-x:
+	@$(GATE_RESET_X_RUN)
+
 # Run the drawn RTL faults of the units listed in dv/mutants/units.txt
 mutants:
 	python3 dv/mutants/run.py $(MUTANT_ARGS)

@@ -1,0 +1,9 @@
+-f rtl/common/common.f
+rtl/pkg/kgw_pkg.sv
+rtl/if/kgw_csr_if.sv
+rtl/if/kgw_table_if.sv
+rtl/if/kgw_stat_if.sv
+rtl/if/kgw_time_if.sv
+rtl/if/kgw_frer_gen_if.sv
+rtl/if/kgw_frer_rec_if.sv
+-f rtl/frer/frer.f
