@@ -8,6 +8,9 @@ SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_THREADS ?= $(shell nproc)
 # Hierarchy kept for the report by unit, such as "-all -across"; empty for a flat run
 SYNTH_KEEP ?=
+# Stage folder and word-level reference for the equivalence check; empty for neither
+SYNTH_STAGES ?=
+SYNTH_REFERENCE ?=
 
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
@@ -42,6 +45,7 @@ SYNTH_RUN = \
 	$(SYNTH_CMD) tools/synth.tcl \
 	  top $(SYNTH_TOP) files $(SYNTH_FILES) sdc $(SYNTH_SDC) reset $(SYNTH_RESET) out $(SYNTH_DIR) \
 	  threads $(SYNTH_THREADS) keep "$(SYNTH_KEEP)" \
+	  stages "$(SYNTH_STAGES)" reference "$(SYNTH_REFERENCE)" \
 	  libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" dont_use "$(SYNTH_DONT_USE)" \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log; \
 	status=$$?; \

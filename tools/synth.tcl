@@ -70,11 +70,25 @@ puts "synth: reading [dict get $settings sdc]"
 set ::pre_placement_timing 1
 read_sdc [dict get $settings sdc]
 
-# Synthesize
+# Synthesize, keeping the stages for the equivalence check if asked
 puts "synth: synthesizing"
-synthesize
+if {[dict exists $settings stages] && [dict get $settings stages] ne ""} {
+  set stages [dict get $settings stages]
+  file delete -force $stages
+  puts "synth: stages kept in $stages"
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 write_netlist $out/netlist.v
 puts "synth: netlist written to $out/netlist.v"
+
+# Write the word-level reference for the equivalence check, if asked
+if {[dict exists $settings reference] && [dict get $settings reference] ne ""} {
+  set reference [dict get $settings reference]
+  write_reference -findings $reference.findings $reference
+  puts "synth: reference written to $reference"
+}
 
 # Write the reports
 # Reports time against the SDC clock, even where synthesis had relaxed it.

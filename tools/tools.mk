@@ -13,3 +13,9 @@ ELAB_CMD = $(SYNTH_CMD) lint --top $(ELAB_TOP) --rules chip --no-latches \
 
 # Synthesis flow
 include tools/synth.mk
+
+# Layout and equivalence
+include tools/pnr.mk
+
+# Gate-level simulation
+include tools/gatesim.mk

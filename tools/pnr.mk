@@ -1,0 +1,26 @@
+# Layout of each unit, with the equivalence of its netlists
+
+PNR_UNITS ?= cell_fabric frer stats time_base buf_mgr
+PNR_THREADS ?= 4
+PNR_DIR ?= $(BUILD)/pnr
+# Steps of tools/pnr_unit.sh to run, all of them when empty
+PNR_STEPS ?=
+
+# Lay out one unit after another, then list every step and fail if any failed
+PNR_RUN = \
+	status=0; \
+	test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 2; }; \
+	for unit in $(PNR_UNITS); do \
+	  ROUTER_CMD="$(ROUTER_CMD)" EQUIV_CMD="$(EQUIV_CMD)" \
+	    tools/pnr_unit.sh $$unit $(PNR_DIR) $(PNR_THREADS) $(PNR_STEPS) || status=1; \
+	done; \
+	echo "pnr: summary"; \
+	for unit in $(PNR_UNITS); do \
+	  if [ -f $(PNR_DIR)/$$unit/status.txt ]; then sed "s/^/pnr: $$unit: /" $(PNR_DIR)/$$unit/status.txt; \
+	  else echo "pnr: $$unit: no status"; status=1; fi; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; else echo "pnr: passed"; fi; \
+	exit $$status
+
+# Equivalence of the synthesized and routed netlists of the units already laid out
+PNR_EQUIV_RUN = $(MAKE) --no-print-directory pnr PNR_STEPS="equiv-synth equiv-routed"
