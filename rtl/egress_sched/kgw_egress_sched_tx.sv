@@ -118,7 +118,7 @@ module kgw_egress_sched_tx
 
   assign tvalid = busy && current_valid && free_in_ready;
   assign tdata = current_cell[32*word_index+:32];
-  assign tlast = words_sent == last_word;
+  assign tlast = busy && words_sent == last_word;
   assign tkeep = tlast ? last_keep : 4'hF;
   assign beat = tvalid && tready;
   assign frame_end = beat && tlast;
