@@ -86,7 +86,7 @@ for step in $steps; do
     synth)
       rm -f "$status_file"
       make --no-print-directory synth SYNTH_TOP="$top" SYNTH_FILES="syn/$unit.f" \
-        SYNTH_SDC=syn/pnr/constraints.sdc SYNTH_DIR="$unit_dir/synth" SYNTH_THREADS="$threads" \
+        SYNTH_SDC=syn/pnr/constraints.sdc SYNTH_SLACK_AFTER_LAYOUT=1 SYNTH_DIR="$unit_dir/synth" SYNTH_THREADS="$threads" \
         SYNTH_STAGES="$unit_dir/synth/stages" SYNTH_REFERENCE="$unit_dir/synth/reference.v" \
         && record synth passed || { record synth failed; status=1; }
       ;;

@@ -11,6 +11,8 @@ SYNTH_KEEP ?=
 # Stage folder and word-level reference for the equivalence check; empty for neither
 SYNTH_STAGES ?=
 SYNTH_REFERENCE ?=
+# Leave negative setup slack to layout, for a unit that make pnr lays out
+SYNTH_SLACK_AFTER_LAYOUT ?=
 
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
@@ -51,4 +53,4 @@ SYNTH_RUN = \
 	status=$$?; \
 	if [ $$status -ne 0 ]; then echo "synth: synthesis exited with $$status"; exit 1; fi; \
 	if [ -n "$(strip $(SYNTH_KEEP))" ]; then python3 tools/synth_units.py $(SYNTH_DIR) || exit 1; fi; \
-	python3 tools/synth_check.py $(SYNTH_DIR)
+	python3 tools/synth_check.py $(if $(SYNTH_SLACK_AFTER_LAYOUT),--slack-after-layout) $(SYNTH_DIR)

@@ -76,9 +76,11 @@ def check_log(lines):
 
 
 def main():
-    if len(sys.argv) != 2:
-        fail("usage: synth_check.py BUILD_FOLDER")
-    folder = Path(sys.argv[1])
+    arguments = [word for word in sys.argv[1:] if word != "--slack-after-layout"]
+    slack_after_layout = len(arguments) != len(sys.argv) - 1
+    if len(arguments) != 1:
+        fail("usage: synth_check.py [--slack-after-layout] BUILD_FOLDER")
+    folder = Path(arguments[0])
 
     # Check the log
     check_log(read_report(folder, "synth.log"))
@@ -103,7 +105,9 @@ def main():
     # Judge setup slack
     if abs(worst - figures["worst_slack"]) > 0.1:
         fail(f"worst slack {worst} differs from results.rpt ({figures['worst_slack']})")
-    if worst < 0:
+    if worst < 0 and slack_after_layout:
+        print(f"synth: setup slack is negative ({worst:.1f} ps) before layout, which judges it")
+    elif worst < 0:
         fail(f"setup slack is negative ({worst:.1f} ps)")
     print("synth: passed")
 
