@@ -119,12 +119,14 @@ module kgw_egress_sched_gate_list
   logic decoded_empty;
 
   logic [31:0] scan_cycle_time;
-  logic [31:0] scan_hold_advance;
-  logic [31:0] scan_release_advance;
   time_t raw_end;
   time_t remaining;
-  time_t release_event;
-  time_t hold_event;
+  logic scan_admin;
+  logic event_admin;
+  time_t admin_release_event;
+  time_t admin_hold_event;
+  time_t oper_release_event;
+  time_t oper_hold_event;
   time_t wrap_cycle_end;
   time_t cut_cycle_end;
   time_t swap_time_held;
@@ -202,19 +204,23 @@ module kgw_egress_sched_gate_list
 
   // Per-bank schedule values for the entry being scanned
   assign scan_cycle_time = (scan_bank == admin_bank) ? admin_cycle_time : oper_cycle_time;
-  assign scan_hold_advance = (scan_bank == admin_bank) ? admin_hold_advance : oper_hold_advance;
-  assign scan_release_advance = (scan_bank == admin_bank) ? admin_release_advance : oper_release_advance;
+  assign scan_admin = scan_bank == admin_bank;
 
   assign interval = ram_rd_data[31:0];
   assign entry_gates = ram_rd_data[39:32];
   assign entry_op = gate_op_e'(ram_rd_data[41:40]);
   // Register the time left in the cycle, both event times and both next cycle ends a clock
   // ahead, so the entry meets at most one adder per result. The scan start, cycle end and the
-  // values of the scanned bank are stable from the read to the push.
+  // values of the scanned bank are stable from the read to the push. The event times are kept
+  // for both banks, with the bank compare of the same clock, and picked in the decode stage,
+  // so the wide fan-out of the compare does not lie in front of their carry chains.
   always_ff @(posedge clk) begin
     remaining <= scan_cycle_end - scan_start;
-    release_event <= scan_start - scan_release_advance;
-    hold_event <= scan_start - scan_hold_advance;
+    admin_release_event <= scan_start - admin_release_advance;
+    admin_hold_event <= scan_start - admin_hold_advance;
+    oper_release_event <= scan_start - oper_release_advance;
+    oper_hold_event <= scan_start - oper_hold_advance;
+    event_admin <= scan_admin;
     wrap_cycle_end <= scan_cycle_end + scan_cycle_time;
     cut_cycle_end <= swap_time + admin_cycle_time;
     swap_time_held <= swap_time;
@@ -232,7 +238,11 @@ module kgw_egress_sched_gate_list
       decoded_wraps <= reaches_cycle_end;
       decoded_gates <= entry_gates;
       decoded_op <= entry_op;
-      decoded_event <= (entry_op == GATE_OP_SET_RELEASE) ? release_event : hold_event;
+      if (entry_op == GATE_OP_SET_RELEASE) begin
+        decoded_event <= event_admin ? admin_release_event : oper_release_event;
+      end else begin
+        decoded_event <= event_admin ? admin_hold_event : oper_hold_event;
+      end
       decoded_empty <= reaches_cycle_end ? (remaining == '0) : (interval == '0);
     end
   end
