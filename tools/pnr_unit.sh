@@ -80,11 +80,11 @@ JOB
 }
 
 mkdir -p "$unit_dir"
+rm -f "$status_file"
 status=0
 for step in $steps; do
   case $step in
     synth)
-      rm -f "$status_file"
       make --no-print-directory synth SYNTH_TOP="$top" SYNTH_FILES="syn/$unit.f" \
         SYNTH_SDC=syn/pnr/constraints.sdc SYNTH_SLACK_AFTER_LAYOUT=1 SYNTH_DIR="$unit_dir/synth" SYNTH_THREADS="$threads" \
         SYNTH_STAGES="$unit_dir/synth/stages" SYNTH_REFERENCE="$unit_dir/synth/reference.v" \
