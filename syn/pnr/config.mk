@@ -26,7 +26,11 @@ export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+# The units whose register files take most of their area get a larger core, so
+# that the macros and their halos leave channels for the router.
+CORE_UTILIZATION_stats = 20
+CORE_UTILIZATION_buf_mgr = 30
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55

@@ -27,9 +27,13 @@ set_output_delay -clock clk -min $outside_min $data_outputs
 # operational from a register of the top, so these inputs keep 20 % of the
 # period for the outside instead of 40 %.
 set registered_max [expr {0.2 * $clock_period}]
-set registered_inputs [get_ports -quiet {time_bus* operational}]
-if {[llength $registered_inputs] > 0} {
-  set_input_delay -clock clk -max $registered_max $registered_inputs
+set registered_ports [get_ports -quiet {time_bus* operational}]
+if {[llength $registered_ports] > 0} {
+  # The time base drives the time bus, so leave out its outputs
+  set registered_inputs [delete_from_list $registered_ports [all_outputs]]
+  if {[llength $registered_inputs] > 0} {
+    set_input_delay -clock clk -max $registered_max $registered_inputs
+  }
 }
 
 # Port drive and load
