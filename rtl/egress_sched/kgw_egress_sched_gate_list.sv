@@ -118,16 +118,16 @@ module kgw_egress_sched_gate_list
   logic decoded_cut;
   logic decoded_empty;
 
-  logic [31:0] scan_cycle_time;
   time_t raw_end;
   time_t remaining;
   logic scan_admin;
-  logic event_admin;
+  logic scan_admin_held;
   time_t admin_release_event;
   time_t admin_hold_event;
   time_t oper_release_event;
   time_t oper_hold_event;
-  time_t wrap_cycle_end;
+  time_t admin_wrap_cycle_end;
+  time_t oper_wrap_cycle_end;
   time_t cut_cycle_end;
   time_t swap_time_held;
   time_t overshoot;
@@ -203,7 +203,6 @@ module kgw_egress_sched_gate_list
   assign entry_read_data = ram_rd_data;
 
   // Per-bank schedule values for the entry being scanned
-  assign scan_cycle_time = (scan_bank == admin_bank) ? admin_cycle_time : oper_cycle_time;
   assign scan_admin = scan_bank == admin_bank;
 
   assign interval = ram_rd_data[31:0];
@@ -211,17 +210,19 @@ module kgw_egress_sched_gate_list
   assign entry_op = gate_op_e'(ram_rd_data[41:40]);
   // Register the time left in the cycle, both event times and both next cycle ends a clock
   // ahead, so the entry meets at most one adder per result. The scan start, cycle end and the
-  // values of the scanned bank are stable from the read to the push. The event times are kept
-  // for both banks, with the bank compare of the same clock, and picked in the decode stage,
-  // so the wide fan-out of the compare does not lie in front of their carry chains.
+  // values of the scanned bank are stable from the read to the push. The event times and
+  // next cycle ends are kept for both banks, with the bank compare of the same clock, and
+  // picked after the register, so the wide fan-out of the compare does not lie in front of
+  // their carry chains.
   always_ff @(posedge clk) begin
     remaining <= scan_cycle_end - scan_start;
     admin_release_event <= scan_start - admin_release_advance;
     admin_hold_event <= scan_start - admin_hold_advance;
     oper_release_event <= scan_start - oper_release_advance;
     oper_hold_event <= scan_start - oper_hold_advance;
-    event_admin <= scan_admin;
-    wrap_cycle_end <= scan_cycle_end + scan_cycle_time;
+    scan_admin_held <= scan_admin;
+    admin_wrap_cycle_end <= scan_cycle_end + admin_cycle_time;
+    oper_wrap_cycle_end <= scan_cycle_end + oper_cycle_time;
     cut_cycle_end <= swap_time + admin_cycle_time;
     swap_time_held <= swap_time;
   end
@@ -239,9 +240,9 @@ module kgw_egress_sched_gate_list
       decoded_gates <= entry_gates;
       decoded_op <= entry_op;
       if (entry_op == GATE_OP_SET_RELEASE) begin
-        decoded_event <= event_admin ? admin_release_event : oper_release_event;
+        decoded_event <= scan_admin_held ? admin_release_event : oper_release_event;
       end else begin
-        decoded_event <= event_admin ? admin_hold_event : oper_hold_event;
+        decoded_event <= scan_admin_held ? admin_hold_event : oper_hold_event;
       end
       decoded_empty <= reaches_cycle_end ? (remaining == '0) : (interval == '0);
     end
@@ -271,7 +272,7 @@ module kgw_egress_sched_gate_list
       pushed.end_time = decoded_end;
       pushed.next_bank = scan_bank;
       pushed.next_index = '0;
-      pushed.next_cycle_end = wrap_cycle_end;
+      pushed.next_cycle_end = scan_admin_held ? admin_wrap_cycle_end : oper_wrap_cycle_end;
     end else begin
       pushed.end_time = decoded_end;
       pushed.next_bank = scan_bank;
