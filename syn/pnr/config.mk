@@ -26,9 +26,8 @@ export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-# The units whose register files take most of their area get a larger core, so
-# that the macros and their halos leave channels for the router.
-CORE_UTILIZATION_stats = 20
+# The buffer manager's RAMs take most of its area, so it gets a larger core to
+# leave channels between the macros and their halos for the router.
 CORE_UTILIZATION_buf_mgr = 30
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
