@@ -8,6 +8,11 @@ SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_THREADS ?= $(shell nproc)
 # Hierarchy kept for the report by unit, such as "-all -across"; empty for a flat run
 SYNTH_KEEP ?=
+# Stage folder and word-level reference for the equivalence check; empty for neither
+SYNTH_STAGES ?=
+SYNTH_REFERENCE ?=
+# Leave negative setup slack to layout, for a unit that make pnr lays out
+SYNTH_SLACK_AFTER_LAYOUT ?=
 
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
@@ -42,9 +47,10 @@ SYNTH_RUN = \
 	$(SYNTH_CMD) tools/synth.tcl \
 	  top $(SYNTH_TOP) files $(SYNTH_FILES) sdc $(SYNTH_SDC) reset $(SYNTH_RESET) out $(SYNTH_DIR) \
 	  threads $(SYNTH_THREADS) keep "$(SYNTH_KEEP)" \
+	  stages "$(SYNTH_STAGES)" reference "$(SYNTH_REFERENCE)" \
 	  libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" dont_use "$(SYNTH_DONT_USE)" \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log; \
 	status=$$?; \
 	if [ $$status -ne 0 ]; then echo "synth: synthesis exited with $$status"; exit 1; fi; \
 	if [ -n "$(strip $(SYNTH_KEEP))" ]; then python3 tools/synth_units.py $(SYNTH_DIR) || exit 1; fi; \
-	python3 tools/synth_check.py $(SYNTH_DIR)
+	python3 tools/synth_check.py $(if $(SYNTH_SLACK_AFTER_LAYOUT),--slack-after-layout) $(SYNTH_DIR)

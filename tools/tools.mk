@@ -21,3 +21,9 @@ PROPERTY_RUN = python3 tools/sim_properties.py --sim "$(SIM_CMD)" $(PROPERTY_UNI
 .PHONY: properties
 properties:
 	@$(PROPERTY_RUN)
+
+# Layout and equivalence
+include tools/pnr.mk
+
+# Gate-level simulation
+include tools/gatesim.mk
