@@ -35,7 +35,6 @@ module kgw_egress_sched_chk
   input logic hold_request,
   input logic swap_event,
   input logic [31:0] oper_cycle_time,
-  input logic step_valid,
   input logic [LINEAR_W-1:0] step_offset,
 
   input logic [NUM_VCS-1:0] in_valid,
@@ -227,7 +226,6 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .hold_request(hold_request),
   .swap_event(swap_event),
   .oper_cycle_time(oper_cycle_time),
-  .step_valid(time_bus.step_valid),
   .step_offset(time_bus.step_offset),
   .in_valid(fabric_in.valid),
   .in_ready(fabric_in.ready),
