@@ -424,7 +424,7 @@ module kgw_buf_mgr_chk
     for (int account = 0; account < NUM_ACCOUNTS; account++) begin
       reservation_sum += model_reservation[account];
       if (model_reservation[account] > model_reserved[account]) begin
-        judged_pool -= longint'(model_reservation[account] - model_reserved[account]);
+        judged_pool -= longint'(model_reservation[account]) - longint'(model_reserved[account]);
       end
     end
 

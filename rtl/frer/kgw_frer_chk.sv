@@ -31,8 +31,11 @@ module kgw_frer_chk
   input logic [TABLE_DATA_W-1:0] table_req_data,
   input time_t monotonic_ns,
   input logic compute_valid,
+  // Only the stream, operation, number and verdict flags are checked
+  // verilator lint_off UNUSEDSIGNAL
   input frer_request_t compute_request,
   input frer_tally_t computed_tally,
+  // verilator lint_on UNUSEDSIGNAL
   input logic write_valid,
   input frer_op_e write_op,
   input stream_t write_stream
