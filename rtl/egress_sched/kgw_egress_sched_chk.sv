@@ -33,6 +33,15 @@ module kgw_egress_sched_chk
   input logic running,
   input logic change_armed,
   input logic hold_request,
+  input logic restart_pulse,
+  input logic [31:0] oper_hold_advance,
+  input logic [31:0] admin_hold_advance,
+  input logic entry_write,
+  input logic [8:0] entry_write_addr,
+  input logic [GATE_ENTRY_W-1:0] entry_write_data,
+  input logic outputs_follow,
+  input logic settled,
+  input logic [8:0] current_entry,
 
   input logic [NUM_VCS-1:0] in_valid,
   input logic [NUM_VCS-1:0] in_ready,
@@ -124,6 +133,83 @@ module kgw_egress_sched_chk
                 $sampled(express_end[tc]), $sampled(now_two_before));
   end
 
+  // Hold rises exactly the hold advance before its entry
+  // A rise of hold_request and the start of an entry both show in the second clock after the first
+  // clock whose time reached them. A rise shown in clock r and a set-and-hold entry shown in clock s
+  // therefore agree with an advance A only if now(s-2) - now(r-3) > A and now(s-3) - now(r-2) < A.
+  // A swap in that clock turns the admin advance into the operating one, so either is taken. After a
+  // time step the skipped events fire late, while the walk catches up, so a step voids a waiting
+  // rise and the check rests until the gate list has settled and shown its outputs for four clocks.
+  gate_op_e entry_op[512];
+  logic [8:0] shown_entry;
+  logic shown_known;
+  logic shown_changed;
+  logic hold_before;
+  time_t now_three_before;
+  logic rise_open;
+  time_t rise_two_before;
+  time_t rise_three_before;
+  logic rise_now;
+  time_t rise_late;
+  time_t rise_early;
+  logic hold_entry_started;
+  logic [1:0] settled_clocks;
+  logic catching_up;
+
+  always_ff @(posedge clk) begin
+    if (entry_write) begin
+      entry_op[entry_write_addr] <= gate_op_e'(entry_write_data[41:40]);
+    end
+  end
+
+  assign rise_now = hold_request && !hold_before;
+  assign rise_late = rise_now ? now_two_before : rise_two_before;
+  assign rise_early = rise_now ? now_three_before : rise_three_before;
+  assign hold_entry_started = shown_known && gate_op_e'(entry_op[shown_entry]) == GATE_OP_SET_HOLD
+      && shown_changed;
+
+  always_ff @(posedge clk) begin
+    now_three_before <= now_two_before;
+    hold_before <= hold_request;
+    if (!rst_n || step_valid || restart_pulse) begin
+      shown_known <= 1'b0;
+      shown_changed <= 1'b0;
+      rise_open <= 1'b0;
+      catching_up <= 1'b1;
+      settled_clocks <= '0;
+    end else if (catching_up) begin
+      shown_known <= 1'b0;
+      shown_changed <= 1'b0;
+      rise_open <= 1'b0;
+      settled_clocks <= (settled && outputs_follow) ? settled_clocks + 1'b1 : '0;
+      catching_up <= !(settled && outputs_follow && settled_clocks == 2'd3);
+    end else begin
+      shown_changed <= 1'b0;
+      if (outputs_follow) begin
+        shown_known <= 1'b1;
+        shown_entry <= current_entry;
+        shown_changed <= !shown_known || current_entry != shown_entry;
+      end
+      if (hold_entry_started) begin
+        rise_open <= 1'b0;
+      end else if (rise_now) begin
+        rise_open <= 1'b1;
+        rise_two_before <= now_two_before;
+        rise_three_before <= now_three_before;
+      end
+    end
+  end
+
+  a_hold_advance: assert property (@(posedge clk) disable iff (!rst_n)
+    hold_entry_started && (rise_open || rise_now) && !catching_up
+        |-> (time_t'(now_two_before - rise_early) > oper_hold_advance
+             && time_t'(now_three_before - rise_late) < oper_hold_advance)
+            || (time_t'(now_two_before - rise_early) > admin_hold_advance
+                && time_t'(now_three_before - rise_late) < admin_hold_advance))
+  else $error("hold rose between %0d and %0d, its entry shows between %0d and %0d, advance %0d",
+              $sampled(rise_early), $sampled(rise_late), $sampled(now_three_before),
+              $sampled(now_two_before), $sampled(oper_hold_advance));
+
   // Hold only under a running or armed schedule, and every gate open without one
   a_hold_needs_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running && !change_armed |-> !hold_request);
   a_open_without_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running |-> gate_state == '1);
@@ -199,6 +285,15 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .running(running),
   .change_armed(change_armed),
   .hold_request(hold_request),
+  .restart_pulse(restart_pulse),
+  .oper_hold_advance(oper_hold_advance),
+  .admin_hold_advance(admin_hold_advance),
+  .entry_write(entry_write),
+  .entry_write_addr(entry_write_addr),
+  .entry_write_data(entry_write_data),
+  .outputs_follow(u_gate_list.outputs_follow),
+  .settled(u_gate_list.settled),
+  .current_entry({u_gate_list.current_bank, u_gate_list.current_index}),
   .in_valid(fabric_in.valid),
   .in_ready(fabric_in.ready),
   .in_flit(fabric_in.flit),
