@@ -221,6 +221,12 @@ Assertions in simulation
      - When a class's gate state falls, the last express frame of the class
        ends no later than the time of two clocks before, where the close lies
        at the latest (a time step rests the check for three clocks)
+   * - ``kgw_egress_sched_chk``
+     - ``a_hold_advance``
+     - When a set-and-hold entry comes into force after a rise of
+       ``hold_request``, the two lie the operating or the admin hold advance
+       apart, within the times of the clocks that showed them (after a time
+       step or a restart the check rests until the gate list has caught up)
 
 ``make properties`` runs every test of ``tests.txt`` of the FRER, buffer
 manager and egress scheduler testbenches in the four-state simulator. It
@@ -262,17 +268,21 @@ same bugs break the induction, which also fails the task.
    * - ``kgw_egress_sched_select.sv``: the deadline leaves out the wire time
      - ``a_express_close`` in ``window_boundary``
      - Assertion fired
+   * - ``kgw_egress_sched_gate_list.sv``: the hold event 20 ns early
+     - ``a_hold_advance`` in ``hold``
+     - Assertion fired
 
 Limits
 ------
 
 * The proofs hold at the sizes above only. The assertions in simulation check
   the same properties at full size, but only on the stimulus of the tests.
-* The egress scheduler and CAN egress have no proofs yet. Of their
-  properties, only the express frame against its gate's close has an
-  assertion in simulation, and it misses an overrun shorter than one time
-  increment. Hold raised exactly the hold advance before its entry, and the
-  same-ID order and offer bound of CAN egress, are checked only by the unit
-  testbenches against their models.
+* The egress scheduler and CAN egress have no proofs yet. The egress
+  scheduler's two properties are checked in simulation only, by the
+  assertions above, which miss an error smaller than one time increment, and
+  ``a_hold_advance`` checks only a set-and-hold entry that follows a rise,
+  not one that comes with ``hold_request`` still low. The same-ID order and
+  offer bound of CAN egress are checked only by its unit testbench against
+  its model.
 * The FRER harness accepts a repeat once as many ticks as ``TIMEOUT`` went by
   since the first pass, without checking that a timeout reset really came.

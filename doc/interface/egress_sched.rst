@@ -625,6 +625,7 @@ for every tagged frame sent and none for a tagged frame dropped. The
 dropped at entry, at the head by a lowered ``max_length`` and at the head by
 the window rule. The checker ``kgw_egress_sched_chk`` keeps the end of the
 last express frame of each class and reports it when the class's gate state
-falls at a time that frame had not yet reached (see the Formal proofs
-chapter). No make target measures this unit's coverage yet, and formal proofs
+falls at a time that frame had not yet reached. It also times each rise of
+``hold_request`` against the set-and-hold entry that comes into force next
+(see the Formal proofs chapter). No make target measures this unit's coverage yet, and formal proofs
 and a top-level run have not been done for it.
