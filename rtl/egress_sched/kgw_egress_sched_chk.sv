@@ -41,7 +41,10 @@ module kgw_egress_sched_chk
   input logic [31:0] admin_hold_advance,
   input logic entry_write,
   input logic [8:0] entry_write_addr,
+  // Only the operation field of a gate-list entry is checked
+  // verilator lint_off UNUSEDSIGNAL
   input logic [GATE_ENTRY_W-1:0] entry_write_data,
+  // verilator lint_on UNUSEDSIGNAL
   input logic outputs_follow,
   input logic settled,
   input logic [8:0] current_entry,
