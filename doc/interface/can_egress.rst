@@ -114,12 +114,13 @@ list as follows, where *L* is its launch time after the hash rule below:
 #. Otherwise, if a list has launch time *L*, the frame goes to its tail.
 #. Otherwise, if fewer than eight lists are in use, a new list with launch
    time *L* is opened.
-#. Otherwise the frame is dropped.
+#. Otherwise the frame finds no list.
 
-A frame is also dropped when the channel's backlog already holds
-``BACKLOG_LIMIT`` frames. A dropped frame is counted with
-``DROP_TX_QUEUE_FULL`` and its cells are freed. A late frame that is dropped
-is counted late as well.
+A frame that finds no list, or finds the backlog already holding
+``BACKLOG_LIMIT`` frames, enters the queue instead if the queue holds fewer
+than 32 entries and the hash rule below did not apply to it. Otherwise it is
+dropped, counted with ``DROP_TX_QUEUE_FULL``, and its cells are freed. A late
+frame that is dropped is counted late as well.
 
 Each channel keeps a filter of 16 entries indexed by a hash of the key::
 
@@ -350,9 +351,69 @@ Limits
 * A packet with more than three flits keeps only its first three cells.
 * A channel's backlog holds frames of at most eight launch times. A due frame
   that joins shares the latest list already reached, so the limit applies to
-  launch times still ahead.
+  launch times still ahead, and a frame of a ninth launch time is dropped
+  when the queue is full or the hash rule applied to it.
 * An exchange needs fewer than eight lists in use. With eight lists in use
   and a full queue, a due backlog frame waits until an entry frees.
 * With many keys in the backlog most filter entries carry the mark, so a
   frame that arrives for an earlier launch than a large waiting container
   is often delayed to that container's launch time.
+
+Verification
+------------
+
+A checker, ``kgw_can_egress_chk``, is bound into every instance. It keeps its
+own bitmap of the cells that the unit holds, from the flits it accepts to the
+frees, and reports a cell that arrives twice, a free, read or link access of a
+cell that the unit does not hold, and a request that changes before it is
+taken. It checks that each queue stays sorted by key with non-decreasing
+launch times among equal keys, that each channel's lists are packed, counted
+and sorted by launch time, that no header beat is offered while a frame sits
+in the controller, and that each accepted header beat carries the next tag.
+
+The unit testbench (``dv/unit/can_egress``) predicts every handover from its
+own model of this chapter. It checks payloads and cell frees against the
+frames it sent, same-key order, launch times as a lower bound, ID order on a
+channel that has held no more than 32 frames for 3,000 clocks, and every
+statistics count and ``LATE_COUNT``.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``idle_latency``
+     - 40 frames per channel with spaced launches, each offered within one
+       clock of its launch, including those refilled from the backlog
+   * - ``same_id_order``
+     - 64 frames of one ID on one channel and falling launches on one ID
+   * - ``burst_123``
+     - 123 frames of one channel due at once, handover order compared with
+       the order rule above
+   * - ``burst_123_abort``
+     - The same with a quarter of the handovers aborted, each frame sent
+       once and no stale status
+   * - ``case5``
+     - 40 frames at 4 ms and one at 0.6 ms, which is exchanged into the
+       queue and offered within one clock of its launch
+   * - ``backlog_limit``
+     - A limit of 4 with a full queue, three frames dropped and counted
+   * - ``late_local``, ``late_busy_idle``
+     - Late frames and local forwards, late arrival on an idle channel and
+       under a busy controller with the abort request
+   * - ``same_id_forward``
+     - One ID from two launch times and a local forward behind a full
+       container in the backlog
+   * - ``step_keeps_wait``, ``step_at_tail``
+     - Steps of +30 us and -50 us, and of ±20 us in every clock around a
+       tail, leave every offer within one clock of its launch
+   * - ``abort_request``, ``stale_after_reset``, ``registers``
+     - Abort request, stale statuses after a reset, registers and refusals
+   * - ``reset_backlog``
+     - Reset with 28 frames in the backlog, a flit and a register access in
+       the first clock after it, then traffic
+   * - ``random``
+     - Random traffic with back-pressure, aborts and stale statuses (two
+       seeds)
+
+``python3 dv/run_tests.py --only can_egress/`` runs them.

@@ -511,6 +511,19 @@ module kgw_can_egress
   assign csr_offset = csr.req_addr;
   assign csr_channel = csr_offset[2:0];
 
+  // Pad the per-channel words to eight, so the offset bits select without running past the end
+  logic [7:0][31:0] limit_words;
+  logic [7:0][31:0] status_words;
+  always_comb begin
+    limit_words = '0;
+    status_words = '0;
+    for (int c = 0; c < NUM_CAN; c++) begin
+      limit_words[c] = 32'(backlog_limit_q[c]);
+      status_words[c] = {4'd0, lists_used[c], backlog_count[c], next_tag[c], can_tx_abort_request[c], 1'b0,
+                         handover_state[c], 2'd0, queued[c]};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr_resp_valid_q <= 1'b0;
@@ -534,7 +547,7 @@ module kgw_can_egress
           csr_resp_rdata_q <= late_count_q;
           csr_resp_error_q <= csr.req_write;
         end else if (csr_offset >= REG_BACKLOG_LIMIT_BASE && csr_offset < REG_BACKLOG_LIMIT_BASE + CSR_ADDR_W'(NUM_CAN)) begin
-          csr_resp_rdata_q <= 32'(backlog_limit_q[csr_channel]);
+          csr_resp_rdata_q <= limit_words[csr_channel];
           if (csr.req_write) begin
             if (csr.req_wdata[31:BACKLOG_W] != '0) begin
               csr_resp_error_q <= 1'b1;
@@ -543,9 +556,7 @@ module kgw_can_egress
             end
           end
         end else if (csr_offset >= REG_CHANNEL_STATUS_BASE && csr_offset < REG_CHANNEL_STATUS_BASE + CSR_ADDR_W'(NUM_CAN)) begin
-          csr_resp_rdata_q <= {4'd0, lists_used[csr_channel], backlog_count[csr_channel], next_tag[csr_channel],
-                               can_tx_abort_request[csr_channel], 1'b0, handover_state[csr_channel], 2'd0,
-                               queued[csr_channel]};
+          csr_resp_rdata_q <= status_words[csr_channel];
           csr_resp_error_q <= csr.req_write;
         end else begin
           csr_resp_error_q <= 1'b1;

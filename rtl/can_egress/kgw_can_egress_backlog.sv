@@ -140,7 +140,8 @@ module kgw_can_egress_backlog
   cell_t place_last;
 
   assign place_frame = giveback_valid ? giveback_frame : join_frame;
-  assign place_last = place_frame.cells[place_frame.cell_count - 2'd1];
+  assign place_last = (place_frame.cell_count == 2'd3) ? place_frame.cells[2] :
+                      (place_frame.cell_count == 2'd2) ? place_frame.cells[1] : place_frame.cells[0];
 
   always_comb begin
     for (int g = 0; g < LIST_COUNT; g++) begin

@@ -37,12 +37,27 @@ module kgw_can_egress_buffer
 
   // Free engine
   logic [FREE_SOURCES-1:0] free_grant;
+  // The index is not needed beside the one-hot grant
+  // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(FREE_SOURCES)-1:0] free_grant_index;
+  // verilator lint_on UNUSEDSIGNAL
   logic free_work_valid_q;
   logic [1:0] free_work_count_q;
   logic [1:0] free_work_index_q;
   cell_t [FRAME_CELLS-1:0] free_work_cells_q;
   logic free_load;
+
+  // Select by the one-hot grant, so no index runs past the sources
+  logic [1:0] picked_count;
+  cell_t [FRAME_CELLS-1:0] picked_cells;
+  always_comb begin
+    picked_count = '0;
+    picked_cells = '0;
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      picked_count = picked_count | ({2{free_grant[source]}} & free_count[source]);
+      picked_cells = picked_cells | ({$bits(picked_cells){free_grant[source]}} & free_cells[source]);
+    end
+  end
 
   assign free_load = !free_work_valid_q && (|free_request);
   assign free_ready = free_load ? free_grant : '0;
@@ -63,7 +78,7 @@ module kgw_can_egress_buffer
       free_work_valid_q <= 1'b0;
       free_work_index_q <= '0;
     end else if (free_load) begin
-      free_work_valid_q <= free_count[free_grant_index] != 2'd0;
+      free_work_valid_q <= picked_count != 2'd0;
       free_work_index_q <= '0;
     end else if (free_work_valid_q && buffer.free_ready) begin
       if (free_work_index_q + 2'd1 == free_work_count_q) begin
@@ -75,19 +90,23 @@ module kgw_can_egress_buffer
 
   always_ff @(posedge clk) begin
     if (free_load) begin
-      free_work_count_q <= free_count[free_grant_index];
-      free_work_cells_q <= free_cells[free_grant_index];
+      free_work_count_q <= picked_count;
+      free_work_cells_q <= picked_cells;
     end
   end
 
   assign buffer.free_valid = free_work_valid_q;
-  assign buffer.free_handle = free_work_cells_q[free_work_index_q];
+  assign buffer.free_handle = (free_work_index_q == 2'd2) ? free_work_cells_q[2] :
+                              (free_work_index_q == 2'd1) ? free_work_cells_q[1] : free_work_cells_q[0];
 
   // Cell reads, payload requests first in the index order and held once offered
   localparam int unsigned READERS = 2 * NUM_CAN;
   localparam int unsigned READ_INDEX_W = $clog2(READERS);
   logic [READERS-1:0] read_request;
   logic header_read;
+  logic [READERS-1:0] read_select;
+  logic [READERS-1:0] read_lock_select_q;
+  logic [1:0] read_slot;
   cell_t [READERS-1:0] read_handles;
   // One-hot grant is not needed beside its index
   // verilator lint_off UNUSEDSIGNAL
@@ -116,13 +135,18 @@ module kgw_can_egress_buffer
   );
 
   assign read_index = read_lock_q ? read_lock_index_q : read_grant_index;
+  assign read_select = read_lock_q ? read_lock_select_q : read_grant;
   assign header_read = read_index >= READ_INDEX_W'(NUM_CAN);
   assign buffer.read_valid = |read_request;
-  assign buffer.read_handle = read_handles[read_index];
+  assign read_accept = (buffer.read_valid && buffer.read_ready) ? read_select : '0;
   always_comb begin
-    read_accept = '0;
-    if (buffer.read_valid && buffer.read_ready) begin
-      read_accept[read_index] = 1'b1;
+    buffer.read_handle = '0;
+    read_slot = '0;
+    for (int reader = 0; reader < READERS; reader++) begin
+      buffer.read_handle = buffer.read_handle | ({CELL_W{read_select[reader]}} & read_handles[reader]);
+    end
+    for (int c = 0; c < NUM_CAN; c++) begin
+      read_slot = read_slot | ({2{read_select[c]}} & payload_request_slot[c]);
     end
   end
 
@@ -130,14 +154,16 @@ module kgw_can_egress_buffer
     if (!rst_n) begin
       read_lock_q <= 1'b0;
       read_lock_index_q <= '0;
+      read_lock_select_q <= '0;
       flight_valid_q <= '0;
     end else begin
       read_lock_q <= buffer.read_valid && !buffer.read_ready;
       read_lock_index_q <= read_index;
+      read_lock_select_q <= read_select;
       flight_valid_q <= {flight_valid_q[1:0], buffer.read_valid && buffer.read_ready};
     end
     flight_channel_q <= {flight_channel_q[1:0], header_read ? 3'(read_index - READ_INDEX_W'(NUM_CAN)) : 3'(read_index)};
-    flight_slot_q <= {flight_slot_q[1:0], header_read ? 2'd3 : payload_request_slot[read_index[2:0]]};
+    flight_slot_q <= {flight_slot_q[1:0], header_read ? 2'd3 : read_slot};
   end
 
   assign read_data_slot = flight_slot_q[2];
@@ -156,6 +182,8 @@ module kgw_can_egress_buffer
   logic [$clog2(NUM_CAN)-1:0] link_grant_index;
   logic [$clog2(NUM_CAN)-1:0] link_index;
   logic link_lock_q;
+  logic [NUM_CAN-1:0] link_select;
+  logic [NUM_CAN-1:0] link_lock_select_q;
   logic [$clog2(NUM_CAN)-1:0] link_lock_index_q;
   logic [2:0] link_flight_valid_q;
   logic [2:0][$clog2(NUM_CAN)-1:0] link_flight_channel_q;
@@ -172,12 +200,13 @@ module kgw_can_egress_buffer
   );
 
   assign link_index = link_lock_q ? link_lock_index_q : link_grant_index;
+  assign link_select = link_lock_q ? link_lock_select_q : link_grant;
   assign buffer.link_read_valid = |link_request_valid;
-  assign buffer.link_read_handle = link_request_handle[link_index];
+  assign link_request_accept = (buffer.link_read_valid && buffer.link_read_ready) ? link_select : '0;
   always_comb begin
-    link_request_accept = '0;
-    if (buffer.link_read_valid && buffer.link_read_ready) begin
-      link_request_accept[link_index] = 1'b1;
+    buffer.link_read_handle = '0;
+    for (int c = 0; c < NUM_CAN; c++) begin
+      buffer.link_read_handle = buffer.link_read_handle | ({CELL_W{link_select[c]}} & link_request_handle[c]);
     end
   end
 
@@ -185,10 +214,12 @@ module kgw_can_egress_buffer
     if (!rst_n) begin
       link_lock_q <= 1'b0;
       link_lock_index_q <= '0;
+      link_lock_select_q <= '0;
       link_flight_valid_q <= '0;
     end else begin
       link_lock_q <= buffer.link_read_valid && !buffer.link_read_ready;
       link_lock_index_q <= link_index;
+      link_lock_select_q <= link_select;
       link_flight_valid_q <= {link_flight_valid_q[1:0], buffer.link_read_valid && buffer.link_read_ready};
     end
     link_flight_channel_q <= {link_flight_channel_q[1:0], link_index};
@@ -202,14 +233,14 @@ module kgw_can_egress_buffer
   end
 
   // Link writes, held once offered
-  // One-hot grant is not needed beside its index
-  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_CAN-1:0] job_grant;
-  // verilator lint_on UNUSEDSIGNAL
+  // The index is not needed beside the one-hot grant
+  // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(NUM_CAN)-1:0] job_grant_index;
-  logic [$clog2(NUM_CAN)-1:0] job_index;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_CAN-1:0] job_select;
   logic job_lock_q;
-  logic [$clog2(NUM_CAN)-1:0] job_lock_index_q;
+  logic [NUM_CAN-1:0] job_lock_select_q;
 
   kgw_rr_arb #(
     .N(NUM_CAN)
@@ -222,24 +253,25 @@ module kgw_can_egress_buffer
     .grant_index(job_grant_index)
   );
 
-  assign job_index = job_lock_q ? job_lock_index_q : job_grant_index;
+  assign job_select = job_lock_q ? job_lock_select_q : job_grant;
   assign buffer.link_write_valid = |job_valid;
-  assign buffer.link_write_handle = job_handle[job_index];
-  assign buffer.link_write_next = job_next[job_index];
+  assign job_ack = (buffer.link_write_valid && buffer.link_write_ready) ? job_select : '0;
   always_comb begin
-    job_ack = '0;
-    if (buffer.link_write_valid && buffer.link_write_ready) begin
-      job_ack[job_index] = 1'b1;
+    buffer.link_write_handle = '0;
+    buffer.link_write_next = '0;
+    for (int c = 0; c < NUM_CAN; c++) begin
+      buffer.link_write_handle = buffer.link_write_handle | ({CELL_W{job_select[c]}} & job_handle[c]);
+      buffer.link_write_next = buffer.link_write_next | ({CELL_W{job_select[c]}} & job_next[c]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_lock_q <= 1'b0;
-      job_lock_index_q <= '0;
+      job_lock_select_q <= '0;
     end else begin
       job_lock_q <= buffer.link_write_valid && !buffer.link_write_ready;
-      job_lock_index_q <= job_index;
+      job_lock_select_q <= job_select;
     end
   end
 

@@ -88,6 +88,8 @@ module kgw_can_egress_channel
   frame_t s4_frame_q;
   logic s4_to_backlog_q;
   logic s4_due_q;
+  logic s4_filtered_q;
+  logic reroute;
   logic applied_last_q;
 
   // Queue and backlog links
@@ -127,7 +129,7 @@ module kgw_can_egress_channel
   // Choose the next operation
   assign idle_all = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
   assign stall = s4_valid_q && s4_to_backlog_q && (job_busy || drop_valid);
-  assign pipe_free = !s1_valid_q && !s2_valid_q && !s3_valid_q && !stall;
+  assign pipe_free = !s1_valid_q && !s2_valid_q && !s3_valid_q && !stall && !reroute;
   assign refill_wanted = ready_valid && (queued != QUEUED_W'(QUEUE_DEPTH));
   assign giveback_wanted = ready_valid && (queued == QUEUED_W'(QUEUE_DEPTH)) && earliest_soon
                            && (lists_used != LISTS_W'(LIST_COUNT)) && victim_found;
@@ -151,7 +153,7 @@ module kgw_can_egress_channel
       s3_valid_q <= s2_valid_q;
       if (s3_valid_q) begin
         s4_valid_q <= 1'b1;
-      end else if (!stall) begin
+      end else if (!stall && !reroute) begin
         s4_valid_q <= 1'b0;
       end
       applied_last_q <= apply;
@@ -182,7 +184,10 @@ module kgw_can_egress_channel
       s4_frame_q <= s3_frame_q;
       s4_frame_q.launch <= final_launch;
       s4_to_backlog_q <= to_backlog;
+      s4_filtered_q <= use_filter;
       s4_due_q <= final_due;
+    end else if (reroute) begin
+      s4_to_backlog_q <= 1'b0;
     end
   end
 
@@ -202,12 +207,15 @@ module kgw_can_egress_channel
   end
 
   // Apply the operation
-  assign apply = s4_valid_q && !stall;
-  assign apply_queue = apply && !s4_to_backlog_q;
+  // A frame that finds no room in the backlog takes a free queue entry one clock later, unless the
+  // filter holds it behind frames of its hash
+  assign apply_join = s4_valid_q && !stall && s4_op_q == OP_ARRIVE && s4_to_backlog_q;
+  assign reroute = apply_join && !join_accept && (queued != QUEUED_W'(QUEUE_DEPTH)) && !s4_filtered_q;
+  assign apply = s4_valid_q && !stall && !reroute;
+  assign apply_queue = s4_valid_q && !stall && !s4_to_backlog_q;
   assign apply_pop = apply && s4_op_q == OP_REFILL;
   assign apply_giveback = apply && s4_op_q == OP_GIVEBACK;
-  assign apply_join = apply && s4_op_q == OP_ARRIVE && s4_to_backlog_q;
-  assign apply_drop = apply_join && !join_accept;
+  assign apply_drop = apply_join && !join_accept && !reroute;
 
   kgw_can_egress_queue u_queue (
     .clk(clk),

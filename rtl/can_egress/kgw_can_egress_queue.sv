@@ -120,6 +120,7 @@ module kgw_can_egress_queue
   logic status_done_now;
   logic status_abort_now;
   logic [4:0] word_index;
+  logic [CELL_BITS-1:0] word_cell;
   logic [4:0] select_beats;
   logic abort_condition;
 
@@ -399,11 +400,13 @@ module kgw_can_egress_queue
 
   // Fetch the payload cells once a frame is chosen
   assign read_request_valid = (state_q != HAND_IDLE) && (reads_issued_q < reads_needed_q);
-  assign read_request_handle = chosen_cells_q[reads_issued_q];
+  assign read_request_handle = (reads_issued_q == 2'd2) ? chosen_cells_q[2] :
+                               (reads_issued_q == 2'd1) ? chosen_cells_q[1] : chosen_cells_q[0];
   assign read_request_slot = reads_issued_q;
 
   // Drive the controller
   assign word_index = beat_q + 5'd3;
+  assign word_cell = (word_index[4:3] == 2'd2) ? payload_q[2] : (word_index[4:3] == 2'd1) ? payload_q[1] : payload_q[0];
   always_comb begin
     tx_valid = 1'b0;
     tx_first = 1'b0;
@@ -424,9 +427,9 @@ module kgw_can_egress_queue
         tx_last = beats_q == 5'd0;
       end
       HAND_PAYLOAD: begin
-        tx_valid = arrived_q[word_index[4:3]];
+        tx_valid = (word_index[4:3] == 2'd2) ? arrived_q[2] : (word_index[4:3] == 2'd1) ? arrived_q[1] : arrived_q[0];
         tx_last = (beat_q + 5'd1) == beats_q;
-        tx_data = payload_q[word_index[4:3]][32*word_index[2:0] +: 32];
+        tx_data = word_cell[32*word_index[2:0] +: 32];
         tx_tag = sitting_tag_q;
       end
       default: begin

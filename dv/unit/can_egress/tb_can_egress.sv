@@ -7,6 +7,9 @@ module tb;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int TIME_PER_CLOCK = 3;
   localparam longint CROWD_CLOCKS = 3000;
+  // The shared intake holds a frame while its channel's pipeline serves earlier frames, four clocks
+  // each, so a frame can reach its queue well after the seven clocks of an idle intake
+  localparam longint INTAKE_CLOCKS = 32;
 
   typedef struct {
     int          channel;
@@ -563,7 +566,7 @@ module tb;
     foreach (frames[i]) begin
       if (frames[i].channel == channel && frames[i].arrived && !frames[i].delivered && !frames[i].dropped && !frames[i].in_controller &&
           !frames[i].uncertain && cycle - crowded_cycle[channel] > CROWD_CLOCKS &&
-          cycle - frames[i].tail_cycle > 8 && time_reached(now_history[2], frames[i].launch) &&
+          cycle - frames[i].tail_cycle > INTAKE_CLOCKS && time_reached(now_history[2], frames[i].launch) &&
           key_of(frames[i].header) < key_of(header)) begin
         fail($sformatf("channel %0d: offered ID %h while lower ID %h (frame %0d) was due", channel, header.id, frames[i].header.id, i));
         break;
