@@ -232,9 +232,13 @@ stream's receive map. Every copy carries one launch time, container time
 plus the stream's latency, converted once in the first pass to the count
 that is never stepped, so a time step leaves the wait of every copy unchanged
 wherever the copy is. CAN egress keeps a 32-entry queue per channel sorted by ID
-in flops. Frames not yet due wait outside it in launch order, a frame with
-the same ID as a queued one goes behind it, and the first eligible entry in
-ID order is offered to the controller within one clock of its launch time.
+in flops and compares launch times with the free-running count. Frames that
+do not fit wait in a backlog of up to eight launch-time lists per channel,
+chained through the link RAM in their own cells, and a hash filter keeps
+frames of one ID in order between queue and backlog. A queued entry not yet
+due goes back to the backlog when a backlog frame is about to launch, and
+the first eligible entry in ID order is offered to the controller within one
+clock of its launch time.
 
 Egress scheduler
 ----------------

@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
-plan added cases 17 to 22. Each fault below was fixed in the plan and the
-specification. The last column names the test or run that covers it, or says
+plan added cases 17 to 22, and a review of the change that puts launch times
+in the free-running count and adds the CAN egress backlog added cases 23 to
+27. Each fault below was fixed in the plan and the specification, except
+case 26, where the plan already held. The last column names the test or run that covers it, or says
 that none does yet.
 
 .. list-table::
@@ -121,7 +123,7 @@ that none does yet.
      - Medium
      - A per-channel backlog in the buffer feeds the sorted queue in
        arrival order.
-     - ``can_egress/same_id_order``, top ``egress_store_full`` (64 frames; a container with more for one channel drops the rest, a known issue)
+     - ``can_egress/same_id_order`` (64 frames), ``can_egress/burst_123`` and ``burst_123_abort`` (123 frames), top ``egress_store_full``
    * - 16
      - The stated test runs need hours of simulation.
      - Medium
@@ -134,7 +136,7 @@ that none does yet.
      - High
      - One local-forwarding account per destination channel, and a cap on
        each channel's transmit backlog.
-     - ``can_egress/backlog_cap``, top ``local_forward``; the top-level babble test ``babble_forward`` fails (known issue)
+     - ``can_egress/backlog_limit``, top ``local_forward``; the top-level babble test ``babble_forward`` fails (known issue)
    * - 18
      - A frame longer than its class's gate window never starts and blocks
        the class.
@@ -160,12 +162,52 @@ that none does yet.
      - Frames waiting for a late launch fill the CAN transmit queue and
        delay an earlier launch behind them.
      - High
-     - Frames not yet due wait outside the sorted queue. A due lower ID
-       displaces the highest ID of a full queue.
+     - Frames that do not fit wait in a backlog of launch-time lists, and a
+       full queue gives back an entry that is not yet due when a backlog
+       frame is about to launch.
      - ``can_egress/case5``, top ``can_due_first``
    * - 22
      - A backward step of one second stops every gate and slot for a second.
      - High
      - After a step longer than one cycle the cycle position is recomputed
        and the gate list, the calendar and queued launch times follow.
-     - ``egress_sched/step_large``, ``packer/restart``, ``can_egress/step_shift``, top ``time_backward``
+     - ``egress_sched/step_large``, ``packer/restart``, ``can_egress/step_keeps_wait``, top ``time_backward``
+   * - 23
+     - A babbling node holds a channel's bus, its queue fills and its backlog
+       grows until the stream's account and the shared pool refuse cells
+       for healthy channels.
+     - High
+     - Each channel's backlog has a frame limit (``BACKLOG_LIMIT``), and a
+       frame above it is dropped as "tx queue full".
+     - ``can_egress/backlog_limit``; top ``babble_forward`` fails (known issue)
+   * - 24
+     - An ID waiting in the backlog is passed by a later frame of the same
+       ID from a local forward or a shorter-latency stream that is due
+       earlier.
+     - High
+     - A per-channel filter by ID hash counts backlog frames, and a frame
+       whose hash has any joins behind them with the launch max rule.
+     - ``can_egress/same_id_forward``
+   * - 25
+     - With a 123-record container due at once, the give-back rule returns
+       entries that are due, or the one in the controller, which is then
+       sent twice.
+     - High
+     - Only an entry that is not due, launches strictly after the backlog
+       frame, is the last of its ID and is not in the controller is given
+       back.
+     - ``can_egress/burst_123_abort`` (each frame sent once, no stale status)
+   * - 26
+     - A launch in the free-running count is released the step's offset away
+       from the time base's reading of it.
+     - High
+     - None. A pending launch keeps its distance to the time across a step,
+       as the specification states.
+     - ``can_egress/step_keeps_wait`` and ``step_at_tail``; top ``time_step_fanout`` (known failure)
+   * - 27
+     - With more than 32 frames of one channel due at once, the lowest ID
+       can wait in the backlog while higher IDs are sent.
+     - Medium
+     - The CAN egress chapter states that ID order holds among the 32 queued
+       entries and that backlog frames enter in launch and arrival order.
+     - ``can_egress/burst_123``
