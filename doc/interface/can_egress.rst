@@ -184,10 +184,12 @@ refill, then an arriving frame, so a channel takes a new frame at most once
 every four clocks. One shared intake stage takes complete frames from the
 two virtual channels in the order in which their tail flits were accepted
 (the scheduled one first when both came in one clock), and hands each frame
-to its channel's pipeline. Arrival order in this chapter is that order. On
-an idle channel whose backlog is empty, a frame is in the queue, and
-eligible if due, seven clocks after its tail flit is accepted. It waits while that channel is busy, so one busy
-channel can delay frames for the others by a few clocks.
+to its channel's pipeline. Arrival order in this chapter is that order. The
+intake stage waits while that channel is busy, so one busy channel can delay
+frames for the others by a few clocks. On an idle channel whose backlog is
+empty, a frame is in the queue, and eligible if due, seven clocks after its
+tail flit is accepted. A frame that finds no list and takes a queue entry
+instead needs one clock more.
 
 A frame for channel 6 or 7 is dropped with ``DROP_MALFORMED``, counted at
 that index, and its cells are freed.
