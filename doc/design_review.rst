@@ -123,7 +123,7 @@ that none does yet.
      - Medium
      - A per-channel backlog in the buffer feeds the sorted queue in
        arrival order.
-     - ``can_egress/same_id_order`` (64 frames), ``can_egress/burst_123`` and ``burst_123_abort`` (123 frames), top ``egress_store_full``
+     - ``can_egress/same_id_order`` (64 frames), ``can_egress/burst_123`` and ``burst_123_abort`` (123 frames); top ``egress_store_full`` fails on the reference model of the 64-entry stores (known issue)
    * - 16
      - The stated test runs need hours of simulation.
      - Medium
@@ -165,7 +165,7 @@ that none does yet.
      - Frames that do not fit wait in a backlog of launch-time lists, and a
        full queue gives back an entry that is not yet due when a backlog
        frame is about to launch.
-     - ``can_egress/case5``, top ``can_due_first``
+     - ``can_egress/case5``; top ``can_due_first`` sends the due frames on time, then fails on the reference model of the 64-entry stores (known issue)
    * - 22
      - A backward step of one second stops every gate and slot for a second.
      - High
