@@ -12,10 +12,11 @@ function automatic void backlog_records(bit [28:0] ids[$], ref ref_frame records
   end
 endfunction
 
-// Order in which the controller must take the records when all are due at once and it takes one at a time.
-// The first 32 fill the queue and the rest wait in one backlog list. Each pick is the lowest key queued, equal
-// keys in arrival order. The "done" of a frame frees its entry, the next pick follows in the next clock, and
-// the head of the backlog enters the freed entry a few clocks later, so it competes from the pick after.
+// Order in which the controller sends the records when all are due at once and it takes one at a time. The
+// first 32 fill the queue and the rest wait in one backlog list. The first frame sent is the lowest key of
+// the 32. The "done" of a frame frees its entry, and the backlog head takes it a few clocks later, while the
+// frame offered next still waits for the bus intermission: a lower key aborts it. Every later frame sent is
+// therefore the lowest key of 32, equal keys in arrival order.
 function automatic void backlog_expected_order(ref ref_frame records[$], ref int order[$]);
   int available[$];
   int next = kgw_rx_pkg::QUEUE_ENTRIES;
@@ -23,6 +24,7 @@ function automatic void backlog_expected_order(ref ref_frame records[$], ref int
   for (int i = 0; i < records.size() && i < kgw_rx_pkg::QUEUE_ENTRIES; i++) available.push_back(i);
   while (available.size() > 0) begin
     int best = 0;
+    if (order.size() > 0 && next < records.size()) available.push_back(next++);
     for (int k = 1; k < available.size(); k++) begin
       bit [29:0] key = kgw_rx_pkg::order_key(records[available[k]].ide, records[available[k]].id);
       bit [29:0] best_key = kgw_rx_pkg::order_key(records[available[best]].ide, records[available[best]].id);
@@ -30,12 +32,11 @@ function automatic void backlog_expected_order(ref ref_frame records[$], ref int
     end
     order.push_back(available[best]);
     available.delete(best);
-    if (order.size() > 1 && next < records.size()) available.push_back(next++);
   end
 endfunction
 
-// The copies of one container on one channel: taken in the expected order, the first within one clock of its
-// launch and every later one within one clock of the status that freed the controller
+// The copies of one container on one channel: sent in the expected order, the first offered within one clock
+// of its launch and every later one within one clock of the status, done or abort, that freed the controller
 task automatic backlog_check_channel(string label, int stream, int first_copy, int channel, ref ref_frame records[$],
                                      output int in_order, output int timed);
   int order[$];
@@ -70,9 +71,9 @@ task automatic backlog_check_channel(string label, int stream, int first_copy, i
       end else begin
         timed++;
       end
-    end else if (entry.offer_clock > previous.done_clock + 1) begin
-      error($sformatf("%s: channel %0d offers %s %0d clocks after the done of the frame before", label, channel,
-                      entry.describe(), entry.offer_clock - previous.done_clock));
+    end else if (entry.timing != kgw_rx_pkg::OFFER_AFTER_STATUS || entry.offer_clock > entry.expected_clock) begin
+      error($sformatf("%s: channel %0d offers %s at clock %0d as %s, the status before it at %0d", label, channel,
+                      entry.describe(), entry.offer_clock, entry.timing.name(), entry.expected_clock - 1));
     end else begin
       timed++;
     end
@@ -82,7 +83,7 @@ task automatic backlog_check_channel(string label, int stream, int first_copy, i
   if (position != records.size()) begin
     error($sformatf("%s: channel %0d sent %0d of the %0d records", label, channel, position, records.size()));
   end
-  $display("%s: channel %0d sent %0d of %0d records, %0d in the stated order, %0d within one clock of launch or done",
+  $display("%s: channel %0d sent %0d of %0d records, %0d in the stated order, %0d within one clock of launch or status",
            label, channel, position, records.size(), in_order, timed);
 endtask
 

@@ -78,11 +78,11 @@ task automatic test_can_late_launch();
   discarded = rx.containers_discarded;
   copies_before = rx.unpacked[stream].size();
   delivered_before = rx_delivered(channel);
-  late_send(stream, 16'd4, rx_linear + 3_000_000_000, idle_ids);
+  late_send(stream, 16'd4, rx_linear + 64'sd3_000_000_000, idle_ids);
   wait_ns(30_000);
-  late_send(stream, 16'd5, rx_linear - 3_000_000_000, idle_ids);
+  late_send(stream, 16'd5, rx_linear - 64'sd3_000_000_000, idle_ids);
   wait_ns(30_000);
-  late_send(stream, 16'd6, rx_linear - 1_200_000_000, idle_ids);
+  late_send(stream, 16'd6, rx_linear - 64'sd1_200_000_000, idle_ids);
   wait_ns(100_000);
   value = 0;
   for (int p = 0; p < PORTS; p++) begin
