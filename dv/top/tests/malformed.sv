@@ -32,6 +32,27 @@ task automatic test_malformed();
   end
   $fclose(fd);
 
+  // The launch range takes the 64-bit distance to the container time, so step the time past the latest
+  // container time of the cases first, which keeps every latency below
+  begin
+    longint latest = 0;
+    foreach (names[i]) begin
+      ingress_case probe = new();
+      if (!probe.load("dv/tests/cases", names[i])) continue;
+      foreach (probe.frames[f]) begin
+        if (probe.frames[f].kind == "container" && longint'(probe.frames[f].container_time) > latest) begin
+          latest = longint'(probe.frames[f].container_time);
+        end
+      end
+    end
+    if (latest + 100000 > rx_linear) begin
+      $display("malformed: stepping the time by %0d ns, past the latest case container time of %0d ns",
+               latest + 100000 - rx_linear, latest);
+      fanout_arm(rx_linear + 5000, latest + 100000 - rx_linear);
+      fanout_wait_applied("past the case container times");
+    end
+  end
+
   // One stream per case on both ports, each on its own channel. Case i is driven at start_ns + 60 us x i and
   // its first container launches 100 us later.
   start_ns = rx_linear + 200000;
