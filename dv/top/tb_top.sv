@@ -959,6 +959,7 @@ module tb;
   `include "tests/host_stall.sv"
   `include "tests/host_reset.sv"
   `include "tests/commit_pause.sv"
+  `include "tests/irq_sources.sv"
 
   // Each test runs in an initial block of its own, so the simulator compiles each as its own function
   bit environment_ready;
@@ -1033,6 +1034,7 @@ module tb;
   `KGW_TEST(host_stall)
   `KGW_TEST(host_reset)
   `KGW_TEST(commit_pause)
+  `KGW_TEST(irq_sources)
 
 `undef KGW_TEST
 
