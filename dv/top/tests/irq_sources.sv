@@ -80,7 +80,7 @@ bit                irq_pready_write[$];
 bit                irq_tracing;
 bit                irq_trace[longint];
 
-// Queue of events and their counters for the log
+// Events made per bit, for the log
 int                irq_fired[IRQ_BITS];
 
 function automatic string irq_name(int b);
