@@ -25,7 +25,7 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
 def read_exclusions():
-    """Rows of FILE-PATTERN, LINE-TEXT (or *), REASON, after the files that the builds leave uninstrumented,
+    """Rows of FILE-PATTERN, LINE-TEXT (or * or function NAME), REASON, after the files that the builds leave uninstrumented,
     each with the comment above it as its reason. A database from a build without the configuration file
     still gets those files excluded."""
     rows = []
@@ -50,10 +50,30 @@ def read_exclusions():
     return rows
 
 
-def excluded(rows, path, text):
-    """First exclusion row that takes this line, or None."""
+def function_lines(source, name):
+    """Line numbers from the header of function NAME to its endfunction."""
+    lines = set()
+    inside = False
+    for number, text in enumerate(source, 1):
+        if not inside and re.search(rf"\bfunction\b.*\b{re.escape(name)}\s*\(", text):
+            inside = True
+        if inside:
+            lines.add(number)
+            if re.search(r"\bendfunction\b", text):
+                inside = False
+    return lines
+
+
+def excluded(rows, path, source, number):
+    """First exclusion row that takes this line, or None. A LINE-TEXT of "function NAME" takes the whole
+    function."""
+    text = source[number - 1].strip() if number <= len(source) else ""
     for row in rows:
-        if fnmatch.fnmatch(path, row["pattern"]) and (row["text"] == "*" or row["text"] == text.strip()):
+        if not fnmatch.fnmatch(path, row["pattern"]):
+            continue
+        if row["text"] == "*" or row["text"] == text:
+            return row
+        if row["text"].startswith("function ") and number in function_lines(source, row["text"].split()[1]):
             return row
     return None
 
@@ -191,8 +211,7 @@ def main():
             continue
         unit = {"lines": 0, "lines_hit": 0, "branches": 0, "branches_hit": 0}
         for line_number, count in sorted(files[path]["lines"].items()):
-            text = source[line_number - 1] if line_number <= len(source) else ""
-            row = excluded(exclusions, path, text)
+            row = excluded(exclusions, path, source, line_number)
             if row:
                 row["lines"] += 1
                 continue
@@ -201,8 +220,7 @@ def main():
             if count == 0:
                 missed.append(f"{path}:{line_number} line")
         for (line_number, _, branch), count in sorted(files[path]["branches"].items()):
-            text = source[line_number - 1] if line_number <= len(source) else ""
-            row = excluded(exclusions, path, text)
+            row = excluded(exclusions, path, source, line_number)
             if row:
                 row["branches"] += 1
                 continue
