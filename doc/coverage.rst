@@ -29,6 +29,13 @@ build reached it, so a unit's own testbench and the top-level tests add up.
 The report names each test whose database was counted, with the outcome of
 its last run.
 
+The counts are taken from the builds that run the tests rather than from a
+second run, because coverage made no difference to the tests' CPU time beyond
+the spread between runs (within 5 % for ``top/rx_path``), while a second run
+would repeat every build and every test. A build with coverage takes about a
+fifth more CPU time than one without (the README's results table gives the
+figures). Only the RTL is instrumented, which keeps that cost down.
+
 Exclusions
 ----------
 
