@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Layout of one unit
-#
-# Usage: tools/pnr_unit.sh UNIT BUILD_DIR THREADS [STEP...]
-# Steps: synth equiv-synth layout equiv-routed check (all of them when none is given).
 
 set -u -o pipefail
 
+if [ $# -lt 3 ]; then
+  echo "usage: tools/pnr_unit.sh UNIT BUILD_DIR THREADS [synth|equiv-synth|layout|equiv-routed|check ...]"
+  exit 2
+fi
 unit=$1
 build=$(realpath -m "$2")
 threads=$3
