@@ -40,3 +40,13 @@ GATE_RESET_X_RUN = \
 	echo "gate-reset-x: $(GATE_NETLIST)"; \
 	$(GATE_SIM) -f dv/gate/reset_x_files.f 2>&1 | tee $$log; \
 	$(GATE_JUDGE)
+
+# The same reset check on the RTL, for comparison with the netlist
+RTL_RESET_X_RUN = \
+	set -o pipefail; \
+	mkdir -p $(GATE_DIR); \
+	name=rtl-reset-x; log=$(GATE_DIR)/rtl_reset_x.log; \
+	echo "rtl-reset-x: $(DESIGN_FILES)"; \
+	$(SIM_CMD) --threads $(GATE_THREADS) --top tb --seed $(GATE_SEED) \
+	  -f $(MACRO_FILES) -f $(DESIGN_FILES) dv/gate/tb_reset_x.sv 2>&1 | tee $$log; \
+	$(GATE_JUDGE)
