@@ -75,6 +75,11 @@ gate-top:
 gate-reset-x:
 	@$(GATE_RESET_X_RUN)
 
+# Run the same reset check on the RTL
+.PHONY: rtl-reset-x
+rtl-reset-x:
+	@$(RTL_RESET_X_RUN)
+
 # Run the drawn RTL faults of the units listed in dv/mutants/units.txt
 mutants:
 	python3 dv/mutants/run.py $(MUTANT_ARGS)
