@@ -314,7 +314,7 @@ module kgw_can_egress
         arrival_take = !bad_valid_q;
       end else begin
         arrive_valid[arrival_channel_q] = 1'b1;
-        arrival_take = arrive_ready[arrival_channel_q];
+        arrival_take = |(arrive_ready & arrive_valid);
       end
     end
   end
