@@ -647,6 +647,8 @@ package kgw_ref_pkg;
         key = order_key(frame.ide, frame.id);
         foreach (held[c][i]) if (!held[c][i].queued && held[c][i].key == key) behind = 1'b1;
         backlog = held[c].size() - queued_count(c);
+
+        // Over the limit, a free queue entry still takes a frame that no backlog frame of its key holds back
         if ((queued_count(c) >= QUEUE_ENTRIES || behind) && backlog >= backlog_cap[c]) begin
           drops[c] = 1'b1;
           dropped[c]++;

@@ -994,7 +994,7 @@ package kgw_rx_pkg;
       queue[c].push_back(entry);
     endfunction
 
-    // CAN egress intake of one copy: late count, then queue, or backlog below its limit
+    // CAN egress intake of one copy: late count, then queue, or backlog below its limit, or a free queue entry
     function void enqueue(rx_tx_entry copy, longint window_clocks);
       int c = copy.channel;
       rx_tx_entry last;
@@ -1021,17 +1021,27 @@ package kgw_rx_pkg;
       end
       begin
         rx_tx_entry same = last_queued(c, copy.key);
+        int h = int'(key_hash(copy.key));
+        bit held_back = filter_count[c][h] != 0 && (filter_mark[c][h] || filter_key[c][h] == copy.key);
         if (same != null && !time_reached(copy.launch, same.launch)) copy.launch = same.launch;
+        if (backlog[c].size() < backlog_limit[c] && join_backlog(c, copy, 1'b0)) begin
+          backlog_entered++;
+          return;
+        end
+
+        // No list or no room in the backlog: a free queue entry takes the frame unless the filter holds it
+        if (queue[c].size() < QUEUE_ENTRIES && !held_back) begin
+          enter_queue(c, copy, copy.certain_clock + 1);
+          return;
+        end
       end
-      if (backlog[c].size() >= backlog_limit[c] || !join_backlog(c, copy, 1'b0)) begin
+      begin
         counters.add(SET_CHANNEL, c, DROP_TX_QUEUE_FULL);
         buffer.release_frame(copy.stream, copy.cell_kinds);
         tx_queue_full[c]++;
         note($sformatf("%s dropped, backlog of channel %0d holds %0d frames in %0d lists", copy.describe(), c,
                        backlog[c].size(), lists_in_use(c)));
-        return;
       end
-      backlog_entered++;
     endfunction
 
     // A launch reached in the previous clock's monotonic count makes a frame due
