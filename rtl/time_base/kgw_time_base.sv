@@ -2,6 +2,7 @@
 
 module kgw_time_base
   import kgw_pkg::*;
+  import kgw_time_base_pkg::*;
 (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -13,8 +14,6 @@ module kgw_time_base
     output logic                     pulse_out
 );
 
-  localparam int unsigned INCREMENT_W = 8;
-  localparam int unsigned STEP_SECONDS_W = 32;
   localparam int unsigned SECONDS_LOW_W = SECONDS_W / 2;
   localparam int unsigned SECONDS_HIGH_W = SECONDS_W - SECONDS_LOW_W;
   localparam int unsigned NANOS_SUM_W = 34;
@@ -22,41 +21,7 @@ module kgw_time_base
   localparam int unsigned NUM_WRAPS = 4;
   localparam int unsigned WINDOW_W = INCREMENT_W;
   localparam int unsigned WINDOW_HIGH_W = NANOS_W - WINDOW_W;
-  localparam logic [NANOS_W-1:0] NS_PER_SECOND = NANOS_W'(1_000_000_000);
-  localparam logic [INCREMENT_W-1:0] INCREMENT_RESET = INCREMENT_W'(3);
   localparam logic [WINDOW_HIGH_W-1:0] LAST_WINDOW = NS_PER_SECOND[NANOS_W-1:WINDOW_W] - 1'b1;
-
-  // Register map, word offsets
-  localparam logic [CSR_ADDR_W-1:0] REG_TIME_NANOS = 10'h000;
-  localparam logic [CSR_ADDR_W-1:0] REG_TIME_SECONDS_LOW = 10'h001;
-  localparam logic [CSR_ADDR_W-1:0] REG_TIME_SECONDS_HIGH = 10'h002;
-  localparam logic [CSR_ADDR_W-1:0] REG_TIME_FRACTION = 10'h003;
-  localparam logic [CSR_ADDR_W-1:0] REG_TIME_LINEAR_LOW = 10'h004;
-  localparam logic [CSR_ADDR_W-1:0] REG_TIME_LINEAR_HIGH = 10'h005;
-  localparam logic [CSR_ADDR_W-1:0] REG_TIME_MONOTONIC = 10'h006;
-  localparam logic [CSR_ADDR_W-1:0] REG_INCREMENT_NS = 10'h008;
-  localparam logic [CSR_ADDR_W-1:0] REG_INCREMENT_FRACTION = 10'h009;
-  localparam logic [CSR_ADDR_W-1:0] REG_SET_SECONDS_LOW = 10'h00C;
-  localparam logic [CSR_ADDR_W-1:0] REG_SET_SECONDS_HIGH = 10'h00D;
-  localparam logic [CSR_ADDR_W-1:0] REG_SET_NANOS = 10'h00E;
-  localparam logic [CSR_ADDR_W-1:0] REG_STEP_TARGET_LOW = 10'h010;
-  localparam logic [CSR_ADDR_W-1:0] REG_STEP_TARGET_HIGH = 10'h011;
-  localparam logic [CSR_ADDR_W-1:0] REG_STEP_SECONDS = 10'h012;
-  localparam logic [CSR_ADDR_W-1:0] REG_STEP_NANOS = 10'h013;
-  localparam logic [CSR_ADDR_W-1:0] REG_STEP_OFFSET_LOW = 10'h014;
-  localparam logic [CSR_ADDR_W-1:0] REG_STEP_OFFSET_HIGH = 10'h015;
-  localparam logic [CSR_ADDR_W-1:0] REG_TIME_COMMAND = 10'h018;
-  localparam logic [CSR_ADDR_W-1:0] REG_TIME_STATUS = 10'h019;
-  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_START_LOW = 10'h020;
-  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_START_HIGH = 10'h021;
-  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_PERIOD = 10'h022;
-  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_WIDTH = 10'h023;
-  localparam logic [CSR_ADDR_W-1:0] REG_PULSE_CONTROL = 10'h024;
-
-  // TIME_COMMAND codes, one bit each
-  localparam logic [31:0] COMMAND_SET = 32'h1;
-  localparam logic [31:0] COMMAND_ARM = 32'h2;
-  localparam logic [31:0] COMMAND_CANCEL = 32'h4;
 
   // Nanoseconds taken off for wrap w, which counts from minus one second
   function automatic logic signed [NANOS_SUM_W-1:0] wrap_amount(input int w);
@@ -64,7 +29,6 @@ module kgw_time_base
   endfunction
 
   localparam int unsigned HALF_W = LINEAR_W / 2;
-
 
   // Add a small amount to a 64-bit value as a 32-bit sum and a select of the upper half
   function automatic logic [LINEAR_W-1:0] add_small(input logic [LINEAR_W-1:0] value,
@@ -84,15 +48,6 @@ module kgw_time_base
             low[HALF_W-1:0]};
   endfunction
 
-  typedef enum logic [2:0] {
-    PHASE_IDLE,
-    PHASE_SET_SCALE,
-    PHASE_SET_LOAD,
-    PHASE_SET_APPLY,
-    PHASE_STEP_SCALE,
-    PHASE_STEP_LOAD
-  } phase_e;
-
   // Time state
   logic [SECONDS_W-1:0] seconds_q;
   logic [NANOS_W-1:0] nanos_q;
@@ -103,45 +58,32 @@ module kgw_time_base
   logic [LINEAR_W-1:0] step_offset_q;
 
   // Programmed values
-  logic [INCREMENT_W-1:0] increment_ns_q;
-  logic [FRAC_W-1:0] increment_fraction_q;
-  logic [FRAC_W-1:0] fraction_staged_q;
-  logic [SECONDS_W-1:0] set_seconds_q;
-  logic [NANOS_W-1:0] set_nanos_q;
+  logic [INCREMENT_W-1:0] increment_ns;
+  logic [FRAC_W-1:0] increment_fraction;
+  logic [FRAC_W-1:0] fraction_staged;
+  logic [SECONDS_W-1:0] set_seconds;
+  logic [NANOS_W-1:0] set_nanos;
+  logic [LINEAR_W-1:0] step_target;
+  logic [STEP_SECONDS_W-1:0] step_seconds;
+  logic [NANOS_W-1:0] step_nanos;
+  logic step_negative;
+  logic [LINEAR_W-1:0] pulse_start;
+  logic [31:0] pulse_period;
+  logic [31:0] pulse_width;
+  logic pulse_enable;
+
+  // Scaled set time and step offset
   logic [LINEAR_W-1:0] set_linear_q;
-  logic [LINEAR_W-1:0] step_target_q;
-  logic [STEP_SECONDS_W-1:0] step_seconds_q;
-  logic [NANOS_W-1:0] step_nanos_q;
-  logic step_negative_q;
   logic [LINEAR_W-1:0] step_linear_q;
-  logic [LINEAR_W-1:0] pulse_start_q;
-  logic [31:0] pulse_period_q;
-  logic [31:0] pulse_width_q;
-  logic pulse_enable_q;
 
   // Command state
   phase_e phase_q;
   logic armed_q;
   logic applied_q;
 
-  // Snapshot for the atomic read
-  logic [SECONDS_W-1:0] snap_seconds_q;
-  logic [FRAC_W-1:0] snap_fraction_q;
-  logic [LINEAR_W-1:0] snap_linear_q;
-  time_t snap_monotonic_q;
-
-  // Register port
-  logic csr_accept;
-  logic csr_write;
-  logic [CSR_ADDR_W-1:0] csr_addr;
-  logic [31:0] csr_wdata;
-  logic resp_valid_q;
-  logic resp_error_q;
-  logic [31:0] resp_rdata_q;
-  logic [31:0] read_data;
-  logic read_ok;
-  logic write_ok;
+  // Accepted writes
   logic write_increment;
+  logic [INCREMENT_W-1:0] increment_written;
   logic command_set;
   logic command_arm;
   logic command_cancel;
@@ -223,167 +165,51 @@ module kgw_time_base
   logic set_busy;
   logic step_busy;
 
-  assign csr_accept = csr.req_valid && csr.req_ready;
-  assign csr_write  = csr.req_write;
-  assign csr_addr   = csr.req_addr;
-  assign csr_wdata  = csr.req_wdata;
-
   assign set_busy   = phase_q inside {PHASE_SET_SCALE, PHASE_SET_LOAD, PHASE_SET_APPLY};
   assign step_busy  = phase_q inside {PHASE_STEP_SCALE, PHASE_STEP_LOAD};
 
-  // Decode register reads
-  always_comb begin
-    read_ok   = 1'b1;
-    read_data = '0;
-    unique case (csr_addr)
-      REG_TIME_NANOS: read_data = 32'(nanos_q);
-      REG_TIME_SECONDS_LOW: read_data = snap_seconds_q[31:0];
-      REG_TIME_SECONDS_HIGH: read_data = 32'(snap_seconds_q[SECONDS_W-1:32]);
-      REG_TIME_FRACTION: read_data = snap_fraction_q;
-      REG_TIME_LINEAR_LOW: read_data = snap_linear_q[31:0];
-      REG_TIME_LINEAR_HIGH: read_data = snap_linear_q[63:32];
-      REG_TIME_MONOTONIC: read_data = snap_monotonic_q;
-      REG_INCREMENT_NS: read_data = 32'(increment_ns_q);
-      REG_INCREMENT_FRACTION: read_data = fraction_staged_q;
-      REG_SET_SECONDS_LOW: read_data = set_seconds_q[31:0];
-      REG_SET_SECONDS_HIGH: read_data = 32'(set_seconds_q[SECONDS_W-1:32]);
-      REG_SET_NANOS: read_data = 32'(set_nanos_q);
-      REG_STEP_TARGET_LOW: read_data = step_target_q[31:0];
-      REG_STEP_TARGET_HIGH: read_data = step_target_q[63:32];
-      REG_STEP_SECONDS: read_data = step_seconds_q;
-      REG_STEP_NANOS: read_data = {step_negative_q, 1'b0, step_nanos_q};
-      REG_STEP_OFFSET_LOW: read_data = step_linear_q[31:0];
-      REG_STEP_OFFSET_HIGH: read_data = step_linear_q[63:32];
-      REG_TIME_COMMAND: read_data = '0;
-      REG_TIME_STATUS: read_data = {28'd0, applied_q, armed_q, step_busy, set_busy};
-      REG_PULSE_START_LOW: read_data = pulse_start_q[31:0];
-      REG_PULSE_START_HIGH: read_data = pulse_start_q[63:32];
-      REG_PULSE_PERIOD: read_data = pulse_period_q;
-      REG_PULSE_WIDTH: read_data = pulse_width_q;
-      REG_PULSE_CONTROL: read_data = {31'd0, pulse_enable_q};
-      default: read_ok = 1'b0;
-    endcase
-  end
-
-  // Decide whether a write is taken
-  always_comb begin
-    write_ok = 1'b0;
-    unique case (csr_addr)
-      REG_INCREMENT_NS, REG_INCREMENT_FRACTION: write_ok = 1'b1;
-      REG_SET_SECONDS_LOW, REG_SET_SECONDS_HIGH: write_ok = !set_busy;
-      REG_SET_NANOS: write_ok = !set_busy && csr_wdata[NANOS_W-1:0] < NS_PER_SECOND;
-      REG_STEP_TARGET_LOW, REG_STEP_TARGET_HIGH, REG_STEP_SECONDS:
-      write_ok = !step_busy && !armed_q;
-      REG_STEP_NANOS: write_ok = !step_busy && !armed_q && csr_wdata[NANOS_W-1:0] < NS_PER_SECOND;
-      REG_TIME_COMMAND: begin
-        unique case (csr_wdata)
-          COMMAND_SET: write_ok = phase_q == PHASE_IDLE;
-          COMMAND_ARM: write_ok = phase_q == PHASE_IDLE && !armed_q;
-          COMMAND_CANCEL: write_ok = 1'b1;
-          default: write_ok = 1'b0;
-        endcase
-      end
-      REG_PULSE_START_LOW, REG_PULSE_START_HIGH, REG_PULSE_PERIOD, REG_PULSE_WIDTH,
-      REG_PULSE_CONTROL:
-      write_ok = 1'b1;
-      default: write_ok = 1'b0;
-    endcase
-  end
-
-  assign write_increment = csr_accept && csr_write && write_ok && csr_addr == REG_INCREMENT_NS;
-  assign command_set = csr_accept && csr_write && write_ok && csr_addr == REG_TIME_COMMAND
-                       && csr_wdata == COMMAND_SET;
-  assign command_arm = csr_accept && csr_write && write_ok && csr_addr == REG_TIME_COMMAND
-                       && csr_wdata == COMMAND_ARM;
-  assign command_cancel = csr_accept && csr_write && write_ok && csr_addr == REG_TIME_COMMAND
-                          && csr_wdata == COMMAND_CANCEL;
-
-  // Answer one clock after the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      csr.req_ready <= 1'b0;
-      resp_valid_q <= 1'b0;
-      resp_error_q <= 1'b0;
-      resp_rdata_q <= '0;
-      init_done <= 1'b0;
-    end else begin
-      csr.req_ready <= 1'b1;
-      init_done <= 1'b1;
-      resp_valid_q <= csr_accept;
-      if (csr_accept) begin
-        resp_error_q <= csr_write ? !write_ok : !read_ok;
-        resp_rdata_q <= (csr_write || !read_ok) ? '0 : read_data;
-      end
-    end
-  end
-
-  assign csr.resp_valid = resp_valid_q;
-  assign csr.resp_error = resp_error_q;
-  assign csr.resp_rdata = resp_rdata_q;
-
-  // Programmed registers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      increment_ns_q <= INCREMENT_RESET;
-      increment_fraction_q <= '0;
-      fraction_staged_q <= '0;
-      set_seconds_q <= '0;
-      set_nanos_q <= '0;
-      step_target_q <= '0;
-      step_seconds_q <= '0;
-      step_nanos_q <= '0;
-      step_negative_q <= 1'b0;
-      pulse_start_q <= '0;
-      pulse_period_q <= '0;
-      pulse_width_q <= '0;
-      pulse_enable_q <= 1'b0;
-    end else if (csr_accept && csr_write && write_ok) begin
-      unique case (csr_addr)
-        REG_INCREMENT_NS: begin
-          increment_ns_q <= csr_wdata[INCREMENT_W-1:0];
-          increment_fraction_q <= fraction_staged_q;
-        end
-        REG_INCREMENT_FRACTION: fraction_staged_q <= csr_wdata;
-        REG_SET_SECONDS_LOW: set_seconds_q[31:0] <= csr_wdata;
-        REG_SET_SECONDS_HIGH: set_seconds_q[SECONDS_W-1:32] <= csr_wdata[SECONDS_W-33:0];
-        REG_SET_NANOS: set_nanos_q <= csr_wdata[NANOS_W-1:0];
-        REG_STEP_TARGET_LOW: step_target_q[31:0] <= csr_wdata;
-        REG_STEP_TARGET_HIGH: step_target_q[63:32] <= csr_wdata;
-        REG_STEP_SECONDS: step_seconds_q <= csr_wdata;
-        REG_STEP_NANOS: begin
-          step_nanos_q <= csr_wdata[NANOS_W-1:0];
-          step_negative_q <= csr_wdata[31];
-        end
-        REG_PULSE_START_LOW: pulse_start_q[31:0] <= csr_wdata;
-        REG_PULSE_START_HIGH: pulse_start_q[63:32] <= csr_wdata;
-        REG_PULSE_PERIOD: pulse_period_q <= csr_wdata;
-        REG_PULSE_WIDTH: pulse_width_q <= csr_wdata;
-        REG_PULSE_CONTROL: pulse_enable_q <= csr_wdata[0];
-        default: ;
-      endcase
-    end
-  end
-
-  // Snapshot on a read of the first time word
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snap_seconds_q <= '0;
-      snap_fraction_q <= '0;
-      snap_linear_q <= '0;
-      snap_monotonic_q <= '0;
-    end else if (csr_accept && !csr_write && csr_addr == REG_TIME_NANOS) begin
-      snap_seconds_q <= seconds_q;
-      snap_fraction_q <= fraction_q;
-      snap_linear_q <= linear_q;
-      snap_monotonic_q <= monotonic_q;
-    end
-  end
+  // Decode the register port and hold the programmed values
+  kgw_time_base_regs u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .csr(csr),
+      .seconds(seconds_q),
+      .nanos(nanos_q),
+      .fraction(fraction_q),
+      .linear(linear_q),
+      .monotonic(monotonic_q),
+      .phase(phase_q),
+      .armed(armed_q),
+      .applied(applied_q),
+      .set_busy(set_busy),
+      .step_busy(step_busy),
+      .step_linear(step_linear_q),
+      .write_increment(write_increment),
+      .increment_written(increment_written),
+      .command_set(command_set),
+      .command_arm(command_arm),
+      .command_cancel(command_cancel),
+      .increment_ns(increment_ns),
+      .increment_fraction(increment_fraction),
+      .fraction_staged(fraction_staged),
+      .set_seconds(set_seconds),
+      .set_nanos(set_nanos),
+      .step_target(step_target),
+      .step_seconds(step_seconds),
+      .step_nanos(step_nanos),
+      .step_negative(step_negative),
+      .pulse_start(pulse_start),
+      .pulse_period(pulse_period),
+      .pulse_width(pulse_width),
+      .pulse_enable(pulse_enable)
+  );
 
   // Share one scale unit between set and step
   assign scale_start   = command_set || command_arm;
   assign scale_cancel  = command_cancel && step_busy;
-  assign scale_seconds = command_set ? set_seconds_q : SECONDS_W'(step_seconds_q);
-  assign scale_nanos   = command_set ? set_nanos_q : step_nanos_q;
+  assign scale_seconds = command_set ? set_seconds : SECONDS_W'(step_seconds);
+  assign scale_nanos   = command_set ? set_nanos : step_nanos;
 
   kgw_time_scale u_scale (
       .clk(clk),
@@ -450,27 +276,27 @@ module kgw_time_base
     end else if (scale_done && phase_q == PHASE_SET_SCALE) begin
       set_linear_q <= scale_result;
     end else if (scale_done && phase_q == PHASE_STEP_SCALE) begin
-      step_linear_q <= step_negative_q ? -scale_result : scale_result;
+      step_linear_q <= step_negative ? -scale_result : scale_result;
     end
   end
 
   // Reload the constants from the increment of the next clock
-  assign increment_ns_load = write_increment ? csr_wdata[INCREMENT_W-1:0] : increment_ns_q;
+  assign increment_ns_load = write_increment ? increment_written : increment_ns;
 
-  // Force the reset increment only into the constants used in every clock, so they are right
+  // Force the reset increment only into the constants used in every clock, which must be right
   // in the first clock after reset. The set and step constants are first used several clocks
-  // after a command, so they skip the reset term and keep the late reset input out of their
-  // 64-bit sums.
+  // after a command and skip the reset term, to keep the late reset input out of their 64-bit
+  // sums.
   assign increment_ns_next = rst_n ? increment_ns_load : INCREMENT_RESET;
 
   // Sign the step offset
   always_comb begin
-    if (step_negative_q) begin
-      step_nanos_signed   = -NANOS_SUM_W'(step_nanos_q);
-      step_seconds_signed = -SECONDS_W'(step_seconds_q);
+    if (step_negative) begin
+      step_nanos_signed   = -NANOS_SUM_W'(step_nanos);
+      step_seconds_signed = -SECONDS_W'(step_seconds);
     end else begin
-      step_nanos_signed   = NANOS_SUM_W'(step_nanos_q);
-      step_seconds_signed = SECONDS_W'(step_seconds_q);
+      step_nanos_signed   = NANOS_SUM_W'(step_nanos);
+      step_seconds_signed = SECONDS_W'(step_seconds);
     end
   end
 
@@ -483,7 +309,7 @@ module kgw_time_base
 
   // Bound on nanos + I + c for each wrap of a step
   // A step lands in wrap w when nanos + I + c is at least its bound. The bound does not depend
-  // on the increment, so it is split into a window and a byte here, a clock ahead.
+  // on the increment and is split into a window and a byte here, a clock ahead.
   always_comb begin
     for (int w = 0; w < NUM_WRAPS; w++) begin
       step_bound[w] = wrap_amount(w) - step_nanos_signed;
@@ -506,8 +332,8 @@ module kgw_time_base
   // decode only picks between them and the upper halves carry no late bit.
   always_comb begin
     for (int c = 0; c < NUM_CARRIES; c++) begin
-      amount_kept[c] = {1'b0, increment_ns_q} + (INCREMENT_W + 1)'(c);
-      amount_written[c] = {1'b0, csr_wdata[INCREMENT_W-1:0]} + (INCREMENT_W + 1)'(c);
+      amount_kept[c] = {1'b0, increment_ns} + (INCREMENT_W + 1)'(c);
+      amount_written[c] = {1'b0, increment_written} + (INCREMENT_W + 1)'(c);
     end
   end
 
@@ -516,11 +342,11 @@ module kgw_time_base
     for (int c = 0; c < NUM_CARRIES; c++) begin
       if (write_increment) begin
         step_linear_add_q[c] <= add_small(step_linear_q, amount_written[c]);
-        step_threshold_q[c] <= subtract_small(step_target_q, amount_written[c]);
+        step_threshold_q[c] <= subtract_small(step_target, amount_written[c]);
         set_base_q[c] <= LINEAR_W'(subtract_small(set_linear_q, amount_written[c]));
       end else begin
         step_linear_add_q[c] <= add_small(step_linear_q, amount_kept[c]);
-        step_threshold_q[c] <= subtract_small(step_target_q, amount_kept[c]);
+        step_threshold_q[c] <= subtract_small(step_target, amount_kept[c]);
         set_base_q[c] <= LINEAR_W'(subtract_small(set_linear_q, amount_kept[c]));
       end
       for (int w = 0; w < NUM_WRAPS; w++) begin
@@ -546,16 +372,16 @@ module kgw_time_base
       monotonic_carry_sum_q <= '0;
     end else begin
       if (apply_set) begin
-        fraction_carry_sum_q <= {1'b0, write_increment ? fraction_staged_q : increment_fraction_q};
+        fraction_carry_sum_q <= {1'b0, write_increment ? fraction_staged : increment_fraction};
       end else if (write_increment) begin
-        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, fraction_staged_q};
+        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, fraction_staged};
       end else begin
-        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, increment_fraction_q};
+        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, increment_fraction};
       end
       if (write_increment) begin
-        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, fraction_staged_q};
+        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, fraction_staged};
       end else begin
-        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, increment_fraction_q};
+        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, increment_fraction};
       end
     end
   end
@@ -571,7 +397,7 @@ module kgw_time_base
   // No step is applied in the clock after another one, so the step only needs the window of a
   // time set, of a wrap (zero) or of a plain update (this window plus the carry of its byte).
   always_comb begin
-    window_next = apply_set ? set_nanos_q[NANOS_W-1:WINDOW_W] : nanos_q[NANOS_W-1:WINDOW_W];
+    window_next = apply_set ? set_nanos[NANOS_W-1:WINDOW_W] : nanos_q[NANOS_W-1:WINDOW_W];
     for (int w = 0; w < NUM_WRAPS; w++) begin
       if (!apply_set && nanos_wrap[carry]) begin
         window_above_next[w] = 1'b0;
@@ -601,7 +427,7 @@ module kgw_time_base
   always_comb begin
     for (int c = 0; c < NUM_CARRIES; c++) begin
       logic [INCREMENT_W:0] increment;
-      increment = (c == 0) ? {1'b0, increment_ns_q} : increment_plus_one_q;
+      increment = (c == 0) ? {1'b0, increment_ns} : increment_plus_one_q;
       linear_plain[c] = linear_q + LINEAR_W'(increment);
       nanos_plain[c] = {1'b0, nanos_q} + (NANOS_W + 1)'(increment);
       nanos_window_sum[c] = {1'b0, nanos_q[WINDOW_W-1:0]} + increment;
@@ -650,11 +476,11 @@ module kgw_time_base
       seconds_high_up_q[w] <= seconds_q[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
     end
     for (int w = 0; w < NUM_WRAPS; w++) begin
-      set_low_q[w] <= {1'b0, set_seconds_q[SECONDS_LOW_W-1:0]}
+      set_low_q[w] <= {1'b0, set_seconds[SECONDS_LOW_W-1:0]}
                       + {1'b0, step_seconds_add_q[w][SECONDS_LOW_W-1:0]};
-      set_high_q[w] <= set_seconds_q[SECONDS_W-1:SECONDS_LOW_W]
+      set_high_q[w] <= set_seconds[SECONDS_W-1:SECONDS_LOW_W]
                        + step_seconds_add_q[w][SECONDS_W-1:SECONDS_LOW_W];
-      set_high_up_q[w] <= set_seconds_q[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
+      set_high_up_q[w] <= set_seconds[SECONDS_W-1:SECONDS_LOW_W] + step_seconds_high_up_q[w];
     end
   end
 
@@ -700,11 +526,11 @@ module kgw_time_base
     end else begin
       seconds_rolled_q <= !apply_set && !apply_step && nanos_wrap[carry];
       set_applied_q <= apply_set;
-      monotonic_q <= monotonic_q + TIME_W'(increment_ns_q) + TIME_W'(monotonic_carry);
+      monotonic_q <= monotonic_q + TIME_W'(increment_ns) + TIME_W'(monotonic_carry);
       step_valid_q <= apply_set || apply_step;
       if (apply_set) begin
-        seconds_q <= set_seconds_q;
-        nanos_q <= set_nanos_q;
+        seconds_q <= set_seconds;
+        nanos_q <= set_nanos;
         fraction_q <= '0;
         linear_q <= set_linear_q;
         step_offset_q <= set_offset[carry];
@@ -730,10 +556,10 @@ module kgw_time_base
   kgw_time_pulse u_pulse (
       .clk(clk),
       .rst_n(rst_n),
-      .enable(operational && pulse_enable_q),
-      .start_time(pulse_start_q),
-      .period(pulse_period_q),
-      .width(pulse_width_q),
+      .enable(operational && pulse_enable),
+      .start_time(pulse_start),
+      .period(pulse_period),
+      .width(pulse_width),
       .linear_ns(linear_q),
       .pulse_out(pulse_out)
   );

@@ -90,7 +90,7 @@ bind kgw_time_base kgw_time_base_chk u_time_base_chk (
     .linear_ns(linear_q),
     .monotonic_ns(monotonic_q),
     .step_valid(step_valid_q),
-    .increment_ns(increment_ns_q),
+    .increment_ns(increment_ns),
     .armed(armed_q),
     .step_busy(step_busy),
     .set_busy(set_busy),
