@@ -63,21 +63,6 @@ module kgw_packer_build
   output stat_event_t               stat_event
 );
 
-  typedef enum logic [3:0] {
-    ST_IDLE,
-    ST_TIME_HIGH,
-    ST_TIME_LOW,
-    ST_RECORDS,
-    ST_PAD,
-    ST_FLUSH,
-    ST_WAIT,
-    ST_CELL0,
-    ST_PACKETS,
-    ST_STATS,
-    ST_DRAIN,
-    ST_DONE
-  } stream_state_e;
-
   localparam int unsigned READ_CREDITS = 4;
   localparam int unsigned READ_CREDIT_W = $clog2(READ_CREDITS + 1);
 
@@ -90,28 +75,14 @@ module kgw_packer_build
   logic [RECORD_COUNT_W-1:0] final_count;
   logic [RECORD_BYTES_W-1:0] final_bytes;
 
-  // Allocation per copy
+  // Copies and cell writer
   logic [NUM_PORTS-1:0]    active;
   logic [NUM_PORTS-1:0]    failed;
-  logic [NUM_PORTS-1:0]    have_cell0;
-  cell_t                   cell0_handle [NUM_PORTS];
-  logic [CELL_INDEX_W-1:0] wanted [NUM_PORTS];
-  logic [CELL_INDEX_W-1:0] requested [NUM_PORTS];
   logic [CELL_INDEX_W-1:0] granted [NUM_PORTS];
-  logic [NUM_PORTS-1:0]    want_more;
-  logic                    alloc_copy;
-  logic                    alloc_hold;
-  logic                    alloc_held_copy;
-  logic                    write_hold;
-  logic                    write_go;
-  logic                    writer_advance;
-  logic                    outstanding_in_ready;
-  logic                    outstanding_valid;
-  logic                    response_copy;
-  logic [NUM_PORTS-1:0]    handle_push;
   logic [NUM_PORTS-1:0]    handle_valid;
-  logic [NUM_PORTS-1:0]    handle_pop;
-  cell_t                   handle_out [NUM_PORTS];
+  logic                    write_hold;
+  logic                    staging_busy;
+  logic                    all_written;
 
   // Record reads
   logic                    list_valid;
@@ -119,7 +90,7 @@ module kgw_packer_build
   record_ref_t             list_record;
   logic [1:0]              read_cell;
   logic [1:0]              record_cell_count;
-  logic [READ_CREDIT_W-1:0]     read_credit;
+  logic [READ_CREDIT_W-1:0] read_credit;
   logic                    read_fire;
   logic                    info_in_ready;
   logic                    info_valid;
@@ -142,17 +113,11 @@ module kgw_packer_build
   logic                    emit;
   logic [31:0]             emit_word;
   logic                    cell_end;
-  logic [31:0]             cell_words [CELL_WORDS];
-  logic [CELL_BITS-1:0]    staging;
-  logic                    staging_busy;
-  logic                    writer_copy;
   logic                    records_drained;
   logic                    cell_ready;
-  logic                    all_written;
   logic                    cell0_copy;
   logic                    packet_copy;
   logic [3:0]              stats_pending;
-  logic [CELL_BITS-1:0]    cell0_data [NUM_PORTS];
   logic [FRAME_LEN_W-1:0]  frame_length;
 
   assign busy = (state != ST_IDLE);
@@ -192,125 +157,42 @@ module kgw_packer_build
     end
   end
 
-  // Allocate a cell for each cell the stream starts
-  always_comb begin
-    for (int copy = 0; copy < NUM_PORTS; copy++) begin
-      want_more[copy] = active[copy] && !failed[copy] && requested[copy] != wanted[copy];
-    end
-  end
-
-  // Hold a presented request, even if its copy fails meanwhile
-  assign alloc_copy = alloc_hold ? alloc_held_copy : !want_more[0];
-  assign alloc_valid = alloc_hold || (busy && (|want_more) && outstanding_in_ready);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_hold <= 1'b0;
-    end else begin
-      alloc_hold <= alloc_valid && !alloc_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    alloc_held_copy <= alloc_copy;
-  end
-  assign alloc_account = {1'b0, info.stream};
-
-  kgw_fifo #(
-    .WIDTH(1),
-    .DEPTH(8)
-  ) u_outstanding (
+  // Allocate, stage and write the cells of each copy
+  kgw_packer_write u_write (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(alloc_valid && alloc_ready),
-    .in_ready(outstanding_in_ready),
-    .in_data(alloc_copy),
-    .out_valid(outstanding_valid),
-    .out_ready(alloc_resp_valid),
-    .out_data(response_copy),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .count()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .container_start(container_start),
+    .busy(busy),
+    .state(state),
+    .cell0_copy(cell0_copy),
+    .info(info),
+    .sequence_number(sequence_number),
+    .final_count(final_count),
+    .final_bytes(final_bytes),
+    .source_mac(source_mac),
+    .emit(emit),
+    .emit_word(emit_word),
+    .cell_word(word_index[CELL_WORD_W-1:0]),
+    .cell_end(cell_end),
+    .failed(failed),
+    .granted(granted),
+    .write_hold(write_hold),
+    .staging_busy(staging_busy),
+    .all_written(all_written),
+    .handle_valid(handle_valid),
+    .alloc_valid(alloc_valid),
+    .alloc_ready(alloc_ready),
+    .alloc_account(alloc_account),
+    .alloc_resp_valid(alloc_resp_valid),
+    .alloc_resp_ok(alloc_resp_ok),
+    .alloc_resp_handle(alloc_resp_handle),
+    .write_valid(write_valid),
+    .write_ready(write_ready),
+    .write_handle(write_handle),
+    .write_data(write_data),
+    .list_push(list_push),
+    .list_handle(list_handle)
   );
-
-  always_comb begin
-    handle_push = '0;
-    list_push = '0;
-    if (alloc_resp_valid && alloc_resp_ok) begin
-      list_push[response_copy] = 1'b1;
-      handle_push[response_copy] = have_cell0[response_copy];
-    end
-  end
-
-  assign list_handle = alloc_resp_handle;
-
-  for (genvar copy = 0; copy < NUM_PORTS; copy++) begin : g_copy
-    kgw_fifo #(
-      .WIDTH(CELL_W),
-      .DEPTH(4)
-    ) u_handles (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(handle_push[copy]),
-      /* verilator lint_off PINCONNECTEMPTY */
-      /* verilator lint_off PINCONNECTEMPTY */
-    .in_ready(),
-    /* verilator lint_on PINCONNECTEMPTY */
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data(alloc_resp_handle),
-      .out_valid(handle_valid[copy]),
-      .out_ready(handle_pop[copy]),
-      .out_data(handle_out[copy]),
-      /* verilator lint_off PINCONNECTEMPTY */
-      /* verilator lint_off PINCONNECTEMPTY */
-    .count()
-    /* verilator lint_on PINCONNECTEMPTY */
-      /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      failed <= '0;
-      have_cell0 <= '0;
-      for (int copy = 0; copy < NUM_PORTS; copy++) begin
-        wanted[copy] <= '0;
-        requested[copy] <= '0;
-        granted[copy] <= '0;
-      end
-    end else if (container_start) begin
-      failed <= '0;
-      have_cell0 <= '0;
-      for (int copy = 0; copy < NUM_PORTS; copy++) begin
-        wanted[copy] <= CELL_INDEX_W'(1);
-        requested[copy] <= '0;
-        granted[copy] <= '0;
-      end
-    end else begin
-      for (int copy = 0; copy < NUM_PORTS; copy++) begin
-        if (emit && word_index[2:0] == 3'd0 && !failed[copy]) begin
-          wanted[copy] <= wanted[copy] + 1'b1;
-        end
-        if (alloc_valid && alloc_ready && alloc_copy == 1'(copy)) begin
-          requested[copy] <= requested[copy] + 1'b1;
-        end
-        if (alloc_resp_valid && response_copy == 1'(copy)) begin
-          if (alloc_resp_ok) begin
-            granted[copy] <= granted[copy] + 1'b1;
-            have_cell0[copy] <= 1'b1;
-          end else begin
-            failed[copy] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alloc_resp_valid && alloc_resp_ok && !have_cell0[response_copy]) begin
-      cell0_handle[response_copy] <= alloc_resp_handle;
-    end
-  end
 
   // Queue the selected records for their reads
   kgw_fifo #(
@@ -583,127 +465,10 @@ module kgw_packer_build
 
   assign build_done = (state == ST_DONE);
 
-  // Wait for every started cell to be written and every allocation answered
-  assign all_written = !staging_busy && !outstanding_valid && (want_more == '0);
-
-  // Assemble cells
-  always_ff @(posedge clk) begin
-    if (emit) begin
-      cell_words[word_index[2:0]] <= emit_word;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      staging_busy <= 1'b0;
-      writer_copy <= 1'b0;
-    end else begin
-      if (emit && cell_end) begin
-        staging_busy <= 1'b1;
-        writer_copy <= 1'b0;
-      end else if (state == ST_FLUSH && word_index[2:0] != 3'd0 && !staging_busy) begin
-        staging_busy <= 1'b1;
-        writer_copy <= 1'b0;
-      end else if (staging_busy && writer_advance) begin
-        writer_copy <= 1'b1;
-        if (writer_copy) begin
-          staging_busy <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit && cell_end) begin
-      for (int word = 0; word < CELL_WORDS - 1; word++) begin
-        staging[32*word+:32] <= cell_words[word];
-      end
-      staging[32*(CELL_WORDS-1)+:32] <= emit_word;
-    end else if (state == ST_FLUSH && !staging_busy) begin
-      for (int word = 0; word < CELL_WORDS; word++) begin
-        staging[32*word+:32] <= (3'(word) < word_index[2:0]) ? cell_words[word] : '0;
-      end
-    end
-  end
-
-  // Take the handle of each written cell and drop the leftovers of a failed copy.
-  // A write already presented completes even when its copy fails meanwhile.
-  assign write_go = staging_busy && active[writer_copy] && handle_valid[writer_copy]
-                    && (!failed[writer_copy] || write_hold);
-  assign writer_advance = !active[writer_copy] || (write_go && write_ready)
-                          || (failed[writer_copy] && !write_hold);
-
-  always_comb begin
-    handle_pop = '0;
-    if (staging_busy && active[writer_copy] && handle_valid[writer_copy]
-        && ((write_go && write_ready) || (failed[writer_copy] && !write_hold))) begin
-      handle_pop[writer_copy] = 1'b1;
-    end
-    if (state == ST_DRAIN) begin
-      handle_pop = handle_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_hold <= 1'b0;
-    end else begin
-      write_hold <= write_valid && !write_ready;
-    end
-  end
-
-  // Compose the header cell of each copy
-  assign frame_length = FRAME_LEN_W'({word_index, 2'b00});
-
-  always_comb begin
-    for (int copy = 0; copy < NUM_PORTS; copy++) begin
-      logic [7:0] header [CELL_BYTES];
-      for (int index = 0; index < 6; index++) begin
-        header[index] = info.destination[8*(5-index)+:8];
-        header[6+index] = source_mac[copy][8*(5-index)+:8];
-      end
-      header[12] = ETHERTYPE_VLAN[15:8];
-      header[13] = ETHERTYPE_VLAN[7:0];
-      header[14] = {info.pcp, 1'b0, info.vid[11:8]};
-      header[15] = info.vid[7:0];
-      header[16] = ETHERTYPE_RTAG[15:8];
-      header[17] = ETHERTYPE_RTAG[7:0];
-      header[18] = 8'h00;
-      header[19] = 8'h00;
-      header[20] = sequence_number[15:8];
-      header[21] = sequence_number[7:0];
-      header[22] = ETHERTYPE_CONTAINER[15:8];
-      header[23] = ETHERTYPE_CONTAINER[7:0];
-      header[24] = CONTAINER_VERSION;
-      header[25] = 8'h00;
-      header[26] = info.stream;
-      header[27] = {1'b0, final_count};
-      header[28] = {5'd0, final_bytes[10:8]};
-      header[29] = final_bytes[7:0];
-      header[30] = 8'h00;
-      header[31] = 8'h00;
-      for (int index = 0; index < CELL_BYTES; index++) begin
-        cell0_data[copy][8*index+:8] = header[index];
-      end
-    end
-  end
-
-  // Write data cells from staging and header cells at the end
-  always_comb begin
-    write_valid = 1'b0;
-    write_handle = handle_out[writer_copy];
-    write_data = staging;
-    if (state == ST_CELL0) begin
-      write_valid = active[cell0_copy] && (!failed[cell0_copy] || write_hold);
-      write_handle = cell0_handle[cell0_copy];
-      write_data = cell0_data[cell0_copy];
-    end else begin
-      write_valid = write_go;
-    end
-  end
-
   // Hand finished copies to the sender
+  assign frame_length = FRAME_LEN_W'({word_index, 2'b00});
   assign packet_valid = (state == ST_PACKETS) && active[packet_copy];
+
   always_comb begin
     packet_data.port = packet_copy;
     packet_data.abandoned = failed[packet_copy];

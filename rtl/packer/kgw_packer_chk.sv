@@ -108,7 +108,7 @@ module kgw_packer_chk
     end
   end
 
-  // One owner per cell: the packer holds a cell from arrival or allocation to send or free
+  // One owner per cell, held by the packer from arrival or allocation to send or free
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owned <= '0;
@@ -255,8 +255,9 @@ bind kgw_packer kgw_packer_chk u_packer_chk (
   .stat_valid(stat.valid),
   .stat_ready(stat.ready),
   .stat_event(stat.event_data),
-  .handle_push(u_build.handle_push),
-  .handle_room({u_build.g_copy[1].u_handles.in_ready, u_build.g_copy[0].u_handles.in_ready}),
+  .handle_push(u_build.u_write.handle_push),
+  .handle_room({u_build.u_write.g_copy[1].u_handles.in_ready,
+                u_build.u_write.g_copy[0].u_handles.in_ready}),
   .data_push(buffer.read_resp_valid),
   .data_room(u_build.u_cell_data.in_ready),
   .list_push(u_send.list_push),

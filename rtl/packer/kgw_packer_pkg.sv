@@ -28,6 +28,7 @@ package kgw_packer_pkg;
   localparam int unsigned MIN_FRAME_WORDS = MIN_FRAME_BYTES / 4;
   localparam int unsigned MAX_FRAME_CELLS = (CONTAINER_MAX_FRAME + CELL_BYTES - 1) / CELL_BYTES;
   localparam int unsigned FRAME_WORD_W = 9;
+  localparam int unsigned CELL_WORD_W = $clog2(CELL_WORDS);
   localparam int unsigned CELL_INDEX_W = 6;
 
   // Handle lists toward the fabric hold one container being sent and one being built,
@@ -112,6 +113,22 @@ package kgw_packer_pkg;
     logic [11:0]         vid;
     logic [47:0]         destination;
   } container_info_t;
+
+  // Container builder steps
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_TIME_HIGH,
+    ST_TIME_LOW,
+    ST_RECORDS,
+    ST_PAD,
+    ST_FLUSH,
+    ST_WAIT,
+    ST_CELL0,
+    ST_PACKETS,
+    ST_STATS,
+    ST_DRAIN,
+    ST_DONE
+  } stream_state_e;
 
   // One copy of a finished container for the sender
   typedef struct packed {
