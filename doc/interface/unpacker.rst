@@ -226,6 +226,11 @@ Statistics
      - Stream set (stream), then channel set (channel)
      - Copy dropped for a refused allocation
 
+The stream set keeps no counter for ``DROP_LAUNCH_RANGE`` (statistics
+chapter, Counter sets), so its stream event only adds to
+``UNMAPPED_EVENTS``, and you read the count of such containers in the port
+set.
+
 Events wait in a four-entry queue. A source of events stalls while the queue
 is full, so no event is lost.
 
