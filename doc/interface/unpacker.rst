@@ -227,7 +227,7 @@ Statistics
      - Copy dropped for a refused allocation
 
 The stream set keeps no counter for ``DROP_LAUNCH_RANGE`` (statistics
-chapter, Counter sets), so its stream event only adds to
+chapter, Counters), so its stream event only adds to
 ``UNMAPPED_EVENTS``, and you read the count of such containers in the port
 set.
 
