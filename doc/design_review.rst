@@ -7,8 +7,8 @@ through it and reported the faults they could show. A second review of the
 plan added cases 17 to 22, and a review of the change that puts launch times
 in the free-running count and adds the CAN egress backlog added cases 23 to
 27. Each fault below was fixed in the plan and the specification, except
-case 26, where the plan already held. The last column names the test or run that covers it, or says
-that none does yet.
+case 26, where the plan already held. The last column names the test or run
+that covers it, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +123,7 @@ that none does yet.
      - Medium
      - A per-channel backlog in the buffer feeds the sorted queue in
        arrival order.
-     - ``can_egress/same_id_order`` (64 frames), ``can_egress/burst_123`` and ``burst_123_abort`` (123 frames); top ``egress_store_full`` fails on the reference model of the 64-entry stores (known issue)
+     - ``can_egress/burst_123`` and ``burst_123_abort`` (123 frames), top ``can_backlog_order`` and ``malformed`` (a 123-record container for one channel delivers every record)
    * - 16
      - The stated test runs need hours of simulation.
      - Medium
@@ -136,7 +136,7 @@ that none does yet.
      - High
      - One local-forwarding account per destination channel, and a cap on
        each channel's transmit backlog.
-     - ``can_egress/backlog_limit``, top ``local_forward``; the top-level babble test ``babble_forward`` fails (known issue)
+     - ``can_egress/backlog_limit``, top ``local_forward``, ``babble_forward`` and ``can_babble_backlog``
    * - 18
      - A frame longer than its class's gate window never starts and blocks
        the class.
@@ -165,7 +165,7 @@ that none does yet.
      - Frames that do not fit wait in a backlog of launch-time lists, and a
        full queue gives back an entry that is not yet due when a backlog
        frame is about to launch.
-     - ``can_egress/case5``; top ``can_due_first`` sends the due frames on time, then fails on the reference model of the 64-entry stores (known issue)
+     - ``can_egress/case5``, top ``can_due_first``
    * - 22
      - A backward step of one second stops every gate and slot for a second.
      - High
@@ -179,7 +179,7 @@ that none does yet.
      - High
      - Each channel's backlog has a frame limit (``BACKLOG_LIMIT``), and a
        frame above it is dropped as "tx queue full".
-     - ``can_egress/backlog_limit``; top ``babble_forward`` fails (known issue)
+     - ``can_egress/backlog_limit``, top ``can_babble_backlog`` (a channel held by a babbling node drops above its limit while the same stream's healthy channel drops nothing)
    * - 24
      - An ID waiting in the backlog is passed by a later frame of the same
        ID from a local forward or a shorter-latency stream that is due
@@ -187,7 +187,7 @@ that none does yet.
      - High
      - A per-channel filter by ID hash counts backlog frames, and a frame
        whose hash has any joins behind them with the launch max rule.
-     - ``can_egress/same_id_forward``
+     - ``can_egress/same_id_forward``, top ``can_same_id_mix``
    * - 25
      - With a 123-record container due at once, the give-back rule returns
        entries that are due, or the one in the controller, which is then
@@ -196,18 +196,18 @@ that none does yet.
      - Only an entry that is not due, launches strictly after the backlog
        frame, is the last of its ID and is not in the controller is given
        back.
-     - ``can_egress/burst_123_abort`` (each frame sent once, no stale status)
+     - ``can_egress/burst_123_abort``, top ``can_backlog_abort`` (each frame sent once, no stale status)
    * - 26
      - A launch in the free-running count is released the step's offset away
        from the time base's reading of it.
      - High
      - None. A pending launch keeps its distance to the time across a step,
        as the specification states.
-     - ``can_egress/step_keeps_wait`` and ``step_at_tail``; top ``time_step_fanout`` (known failure)
+     - ``can_egress/step_keeps_wait`` and ``step_at_tail``, ``unpacker/step_fanout``, top ``time_step_fanout``
    * - 27
      - With more than 32 frames of one channel due at once, the lowest ID
        can wait in the backlog while higher IDs are sent.
      - Medium
      - The CAN egress chapter states that ID order holds among the 32 queued
        entries and that backlog frames enter in launch and arrival order.
-     - ``can_egress/burst_123``
+     - ``can_egress/burst_123``, top ``can_backlog_order``
