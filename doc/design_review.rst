@@ -170,7 +170,8 @@ that covers it, or says that none does yet.
      - A backward step of one second stops every gate and slot for a second.
      - High
      - After a step longer than one cycle the cycle position is recomputed
-       and the gate list, the calendar and queued launch times follow.
+       and the gate list and the calendar follow. Launch times are held in
+       the free-running count, so a step leaves every wait unchanged.
      - ``egress_sched/step_large``, ``packer/restart``, ``can_egress/step_keeps_wait``, top ``time_backward``
    * - 23
      - A babbling node holds a channel's bus, its queue fills and its backlog
