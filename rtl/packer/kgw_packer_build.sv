@@ -207,6 +207,7 @@ module kgw_packer_build
     .out_valid(list_valid),
     .out_ready(list_pop),
     .out_data(list_record),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */
@@ -261,6 +262,7 @@ module kgw_packer_build
     .out_valid(info_valid),
     .out_ready(info_pop),
     .out_data(info_length),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */
@@ -278,6 +280,7 @@ module kgw_packer_build
     .out_valid(release_valid),
     .out_ready(free_valid && free_ready),
     .out_data(free_handle),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */
@@ -293,6 +296,7 @@ module kgw_packer_build
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(read_resp_valid),
+    // The bound checker asserts room at each push
     /* verilator lint_off PINCONNECTEMPTY */
     .in_ready(),
     /* verilator lint_on PINCONNECTEMPTY */
@@ -300,6 +304,7 @@ module kgw_packer_build
     .out_valid(data_valid),
     .out_ready(data_pop),
     .out_data(data_cell),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */

@@ -517,6 +517,7 @@ module kgw_packer_calendar
     .out_valid(fire_valid),
     .out_ready(fire_ready),
     .out_data(fire_data),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */

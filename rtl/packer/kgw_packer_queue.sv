@@ -43,6 +43,7 @@ module kgw_packer_queue
   cell_t        head_cell;
   cell_t        body_cell [2];
   logic [1:0]   cells_seen;
+  // Only some fields of the finished record's descriptor are stored
   /* verilator lint_off UNUSEDSIGNAL */
   desc_packer_t record_desc;
   /* verilator lint_on UNUSEDSIGNAL */

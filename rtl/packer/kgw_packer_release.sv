@@ -72,6 +72,7 @@ module kgw_packer_release
     .out_valid(entry_valid),
     .out_ready(entry_pop),
     .out_data(entry),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */
@@ -168,6 +169,7 @@ module kgw_packer_release
     .out_valid(stat_valid),
     .out_ready(stat_ready),
     .out_data(stat_event),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */

@@ -334,6 +334,7 @@ module kgw_packer_select
     .out_valid(request_valid),
     .out_ready(request_ready),
     .out_data(request),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */

@@ -48,10 +48,10 @@ module kgw_packer_send
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(list_push[port]),
+      // The bound checker asserts room at each push
+      // The bound checker asserts room at each push
       /* verilator lint_off PINCONNECTEMPTY */
-      /* verilator lint_off PINCONNECTEMPTY */
-    .in_ready(),
-    /* verilator lint_on PINCONNECTEMPTY */
+      .in_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data(list_handle),
       .out_valid(list_valid[port]),
@@ -77,6 +77,7 @@ module kgw_packer_send
     .out_valid(entry_valid),
     .out_ready(entry_pop),
     .out_data(entry),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */

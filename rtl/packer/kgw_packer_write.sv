@@ -114,6 +114,7 @@ module kgw_packer_write
     .out_valid(outstanding_valid),
     .out_ready(alloc_resp_valid),
     .out_data(response_copy),
+    // Fill level not used
     /* verilator lint_off PINCONNECTEMPTY */
     .count()
     /* verilator lint_on PINCONNECTEMPTY */
@@ -138,6 +139,7 @@ module kgw_packer_write
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(handle_push[copy]),
+      // The bound checker asserts room at each push
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -145,6 +147,7 @@ module kgw_packer_write
       .out_valid(handle_valid[copy]),
       .out_ready(handle_pop[copy]),
       .out_data(handle_out[copy]),
+      // Fill level not used
       /* verilator lint_off PINCONNECTEMPTY */
       .count()
       /* verilator lint_on PINCONNECTEMPTY */
