@@ -1028,6 +1028,7 @@ module tb;
   `KGW_TEST(malformed)
   `KGW_TEST(frer_links)
   `KGW_TEST(frer_drop_order)
+  `KGW_TEST(frer_gate_meter)
   `KGW_TEST(can_egress_order)
   `KGW_TEST(can_due_first)
   `KGW_TEST(time_step)

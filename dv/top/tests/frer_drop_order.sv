@@ -7,17 +7,13 @@ task automatic rx_send_pair(ref_container container, int first_port, longint gap
   wait_ns(60000);
 endtask
 
-task automatic test_frer_drop_order();
-  int stream = 60;
-  int streams[$] = '{60};
-  bit [28:0] ids[$] = '{29'h222, 29'h1F0, 29'h3A0};
+// Port A's copy dropped by its gate, then by its meter, with port B's copy delivered each time
+task automatic frer_drop_gate_meter(int stream, bit [28:0] ids[$], ref bit [15:0] number);
   kgw_rx_pkg::rx_filter filter;
   kgw_rx_pkg::rx_meter meter = new();
   ref_frame records[$];
   ref_container container;
-  bit [15:0] number = 16'd500;
   int passed_before;
-  $display("frer_drop_order: port A's copy dropped by its gate, its meter and the buffer, port B's copy delivered");
   rx_bring_up();
   rx_stream(stream, 6'b000001, 20000);
   rx_set_meter(0, 5, meter);
@@ -58,6 +54,28 @@ task automatic test_frer_drop_order();
   if (rx.counters.get(kgw_rx_pkg::SET_STREAM, stream, DROP_METER_RED) != 1 || rx.frer_verdicts[0] != passed_before + 1) begin
     error("frer_drop_order: the model does not drop port A's copy on its meter and pass port B's");
   end
+endtask
+
+// The gate and meter drops alone, without the buffer case and its disabled channel
+task automatic test_frer_gate_meter();
+  int streams[$] = '{60};
+  bit [28:0] ids[$] = '{29'h222, 29'h1F0, 29'h3A0};
+  bit [15:0] number = 16'd500;
+  $display("frer_gate_meter: port A's copy dropped by its gate and its meter, port B's copy delivered");
+  frer_drop_gate_meter(60, ids, number);
+  rx_wrap_up(streams, 2_000_000);
+endtask
+
+task automatic test_frer_drop_order();
+  int stream = 60;
+  int streams[$] = '{60};
+  bit [28:0] ids[$] = '{29'h222, 29'h1F0, 29'h3A0};
+  ref_frame records[$];
+  ref_container container;
+  bit [15:0] number = 16'd500;
+  int passed_before;
+  $display("frer_drop_order: port A's copy dropped by its gate, its meter and the buffer, port B's copy delivered");
+  frer_drop_gate_meter(stream, ids, number);
 
   // No buffer on port A: with ALPHA_SHIFT -8 the stream may hold 7 shared cells. Copies held on the disabled
   // channel 0 fill the account, so that port A's three-cell container is refused at its third cell.

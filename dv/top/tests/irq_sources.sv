@@ -403,8 +403,8 @@ task automatic irq_fire(int b);
     end
     IRQ_CAN_QUEUE_FULL: begin
       irq_counter(STAT_SET_CHANNEL, IRQ_FULL_CHANNEL, DROP_TX_QUEUE_FULL, count_before);
-      irq_container(IRQ_STREAM_FULL, 16'(irq_fired[b]), 0, 2, IRQ_FULL_CHANNEL);
-      wait_ns(3000);
+      irq_container(IRQ_STREAM_FULL, 16'(irq_fired[b]), 0, 34, IRQ_FULL_CHANNEL);
+      wait_ns(30_000);
       irq_counter(STAT_SET_CHANNEL, IRQ_FULL_CHANNEL, DROP_TX_QUEUE_FULL, count_after);
       irq_counted(b, "channel 4 DROP_TX_QUEUE_FULL", count_before, count_after);
     end
@@ -840,8 +840,9 @@ task automatic irq_configure();
   host_set_class(0, 2, 1'b0, 200);
   table_commit();
 
-  // Channel 4 holds at most one frame and sends none
-  reg_write(WINDOW_CAN_EGRESS, CAN_EGRESS_BACKLOG_CAP_0 + IRQ_FULL_CHANNEL, 32'h1);
+  // Channel 4 keeps no backlog and sends none, so frames past its 32 queue entries are dropped
+  reg_write(WINDOW_CAN_EGRESS, CAN_EGRESS_BACKLOG_CAP_0 + IRQ_FULL_CHANNEL, 32'h0);
+  rx.backlog_limit[IRQ_FULL_CHANNEL] = 0;
   reg_write(WINDOW_CAN_EGRESS, EGRESS_CONTROL, 32'(6'h3F & ~(6'h1 << IRQ_FULL_CHANNEL)));
 
   // Rogue stream: a first frame is taken and sets the recovery number to 1,000
