@@ -96,6 +96,8 @@ report_worst_slack -max -digits 1 -as_given > $out/worst_slack.rpt
 report_tns -max -digits 1 -as_given > $out/tns.rpt
 report_checks -path_count 10 -format end -digits 1 -as_given > $out/endpoints.rpt
 report_checks -path_count 10 -digits 1 -as_given > $out/paths.rpt
+# List every endpoint within the margin, so that paths near the clock show beside the worst
+report_checks -path_count 50000 -slack_max 250 -format end -digits 1 -as_given > $out/margin.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
 report_design_area > $out/area.rpt
 report_cell_usage -flat > $out/cells.rpt

@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 ENDPOINT_COUNT = 10
+MARGIN = 250.0
 
 
 def fail(message):
@@ -48,7 +49,7 @@ def parse_worst_slack(lines):
     fail("no worst slack in worst_slack.rpt")
 
 
-def parse_endpoints(lines):
+def parse_endpoints(lines, name="endpoints.rpt", allow_empty=False):
     pattern = r"Endpoint (\S+), slack (-?[0-9.]+), from (\S+)"
     endpoints = []
     for line in lines:
@@ -56,11 +57,25 @@ def parse_endpoints(lines):
             continue
         match = re.fullmatch(pattern, line.strip())
         if not match:
-            fail(f"unparsed line in endpoints.rpt: {line.strip()}")
+            fail(f"unparsed line in {name}: {line.strip()}")
         endpoints.append((match.group(3), match.group(1), float(match.group(2))))
-    if not endpoints:
-        fail("endpoints.rpt lists no endpoint")
+    if not endpoints and not allow_empty:
+        fail(f"{name} lists no endpoint")
     return endpoints
+
+
+def parse_margin(folder):
+    # Read the endpoints within the margin, which may be none
+    path = folder / "margin.rpt"
+    if not path.is_file():
+        fail("report margin.rpt is missing")
+    endpoints = parse_endpoints(path.read_text().splitlines(), "margin.rpt", allow_empty=True)
+    units = {}
+    for _, end, slack in endpoints:
+        unit = end.split(".")[0] if "." in end else "top"
+        count, worst = units.get(unit, (0, slack))
+        units[unit] = (count + 1, min(worst, slack))
+    return units
 
 
 def check_log(lines):
@@ -101,6 +116,12 @@ def main():
     print(f"{'slack (ps)':>11}  {'start point':<40}  end point")
     for start, end, slack in endpoints[:ENDPOINT_COUNT]:
         print(f"{slack:>11.1f}  {start:<40}  {end}")
+
+    # Print the endpoints within the margin by unit
+    units = parse_margin(folder)
+    print(f"synth: {sum(count for count, _ in units.values())} endpoints within {MARGIN:.0f} ps of the clock")
+    for unit, (count, slack) in sorted(units.items(), key=lambda item: item[1][1]):
+        print(f"{slack:>11.1f}  {unit:<40}  {count} endpoints")
 
     # Judge setup slack
     if abs(worst - figures["worst_slack"]) > 0.1:
