@@ -127,6 +127,28 @@ module kgw_top
   localparam int unsigned IRQ_TIMESTAMP_LOST = 14;
   localparam int unsigned IRQ_HOST_IN_DROP = 15;
 
+  // Register windows
+  localparam int unsigned WINDOW_TIME_BASE = 1;
+  localparam int unsigned WINDOW_CAN_INGRESS = 2;
+  localparam int unsigned WINDOW_BUF_MGR = 3;
+  localparam int unsigned WINDOW_PACKER = 4;
+  localparam int unsigned WINDOW_FRER = 5;
+  localparam int unsigned WINDOW_EGRESS_SCHED_A = 6;
+  localparam int unsigned WINDOW_ETH_INGRESS_A = 8;
+  localparam int unsigned WINDOW_UNPACKER = 10;
+  localparam int unsigned WINDOW_CAN_EGRESS = 11;
+  localparam int unsigned WINDOW_STATS = 12;
+  localparam int unsigned WINDOW_HOST_PORT = 13;
+
+  // Table units
+  localparam int unsigned TABLE_CAN_INGRESS = 0;
+  localparam int unsigned TABLE_BUF_MGR = 1;
+  localparam int unsigned TABLE_PACKER = 2;
+  localparam int unsigned TABLE_FRER = 3;
+  localparam int unsigned TABLE_ETH_INGRESS_A = 4;
+  localparam int unsigned TABLE_UNPACKER = 6;
+  localparam int unsigned TABLE_EGRESS_SCHED_A = 7;
+
   // Statistics reporters
   localparam int unsigned REPORTER_CAN_INGRESS = 0;
   localparam int unsigned REPORTER_PACKER = 1;
@@ -136,9 +158,26 @@ module kgw_top
   localparam int unsigned REPORTER_CAN_EGRESS = 6;
   localparam int unsigned REPORTER_EGRESS_SCHED_A = 7;
   localparam int unsigned REPORTER_HOST_PORT = 9;
-  localparam logic [3:0] MESSAGE_TIMESTAMP_REPORT = 4'd3;
 
-  // Windows, table units, reporters and buffer clients with no unit behind them
+  // Buffer clients
+  localparam int unsigned CLIENT_CAN_INGRESS = 0;
+  localparam int unsigned CLIENT_ETH_INGRESS_A = 1;
+  localparam int unsigned CLIENT_HOST_INGRESS = 3;
+  localparam int unsigned CLIENT_PACKER = 4;
+  localparam int unsigned CLIENT_UNPACKER = 5;
+  localparam int unsigned CLIENT_CAN_EGRESS = 6;
+  localparam int unsigned CLIENT_EGRESS_SCHED_A = 7;
+  localparam int unsigned CLIENT_HOST_EGRESS = 9;
+
+  // Host message header
+  localparam int unsigned MESSAGE_TYPE_W = 4;
+  localparam logic [MESSAGE_TYPE_W-1:0] MESSAGE_TIMESTAMP_REPORT = 4'd3;
+
+  // Transmit timestamps, one per queue (express, preemptable)
+  localparam int unsigned NUM_TX_QUEUES = 2;
+  localparam int unsigned TIMESTAMP_TAG_W = 8;
+
+  // Slots with no unit behind them
   localparam logic [NUM_WINDOWS-1:0] WINDOW_ABSENT = 14'b00_0000_0000_0001;
   localparam logic [NUM_TABLE_UNITS-1:0] TABLE_ABSENT = 9'b0_0000_0000;
   localparam logic [NUM_REPORTERS-1:0] REPORTER_ABSENT = 10'b00_0000_0000;
@@ -158,7 +197,7 @@ module kgw_top
   kgw_frer_gen_if frer_generate ();
   kgw_frer_rec_if frer_contexts [NUM_RX_CONTEXTS] ();
 
-  // Init sweep
+  // Go operational once every unit is initialized
   logic init_time_base;
   logic init_can_ingress;
   logic init_buf_mgr;
@@ -182,7 +221,7 @@ module kgw_top
     end
   end
 
-  // Events taken by statistics, refused allocations and host_out message starts
+  // Interrupt sources
   logic [NUM_IRQ-1:0] irq_sources;
   logic [NUM_REPORTERS-1:0] reported;
   logic [NUM_REPORTERS-1:0][STAT_COUNTER_W-1:0] reported_counter;
@@ -195,15 +234,18 @@ module kgw_top
   logic report_lost;
   logic host_out_first;
 
+  // Take accepted reports
   for (genvar index = 0; index < NUM_REPORTERS; index++) begin : g_reported
     assign reported[index] = reporters[index].valid && reporters[index].ready;
     assign reported_counter[index] = reporters[index].event_data.counter;
   end
 
+  // Flag refused allocations
   for (genvar index = 0; index < NUM_BUF_CLIENTS; index++) begin : g_refused
     assign refused[index] = buf_clients[index].alloc_resp_valid && !buf_clients[index].alloc_resp_ok;
   end
 
+  // Decode port events
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_events
     assign meter_red[port] = reported[REPORTER_ETH_INGRESS_A+port]
         && reported_counter[REPORTER_ETH_INGRESS_A+port] == STAT_COUNTER_W'(DROP_METER_RED);
@@ -213,16 +255,20 @@ module kgw_top
         && reported_counter[REPORTER_EGRESS_SCHED_A+port] == STAT_COUNTER_W'(DROP_OVERSIZE);
   end
 
+  // Decode container discards
   always_comb begin
     unique case (reported_counter[REPORTER_UNPACKER])
-      STAT_COUNTER_W'(DROP_BAD_VERSION), STAT_COUNTER_W'(DROP_BAD_LENGTH), STAT_COUNTER_W'(DROP_BAD_COUNT),
-      STAT_COUNTER_W'(DROP_BAD_DLC), STAT_COUNTER_W'(DROP_TRUNCATED), STAT_COUNTER_W'(DROP_LAUNCH_RANGE):
-      container_discard = reported[REPORTER_UNPACKER];
+      STAT_COUNTER_W'(DROP_BAD_VERSION),
+      STAT_COUNTER_W'(DROP_BAD_LENGTH),
+      STAT_COUNTER_W'(DROP_BAD_COUNT),
+      STAT_COUNTER_W'(DROP_BAD_DLC),
+      STAT_COUNTER_W'(DROP_TRUNCATED),
+      STAT_COUNTER_W'(DROP_LAUNCH_RANGE): container_discard = reported[REPORTER_UNPACKER];
       default: container_discard = 1'b0;
     endcase
   end
 
-  // Mark the next host_out beat as a message header
+  // Track host_out message headers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_out_first <= 1'b1;
@@ -231,6 +277,7 @@ module kgw_top
     end
   end
 
+  // Map events to interrupt bits
   assign irq_sources[IRQ_TIME_STEP] = time_bus.step_valid;
   assign irq_sources[IRQ_CAN_POLICED] = reported[REPORTER_CAN_INGRESS]
       && reported_counter[REPORTER_CAN_INGRESS] == STAT_COUNTER_W'(DROP_POLICED);
@@ -251,12 +298,13 @@ module kgw_top
   assign irq_sources[IRQ_CAN_QUEUE_FULL] = reported[REPORTER_CAN_EGRESS]
       && reported_counter[REPORTER_CAN_EGRESS] == STAT_COUNTER_W'(DROP_TX_QUEUE_FULL);
   assign irq_sources[IRQ_TIMESTAMP_REPORT] = host_out_tvalid && host_out_tready && host_out_first
-      && host_out_tdata[3:0] == MESSAGE_TIMESTAMP_REPORT;
+      && host_out_tdata[MESSAGE_TYPE_W-1:0] == MESSAGE_TIMESTAMP_REPORT;
   assign irq_sources[IRQ_TIMESTAMP_LOST] = report_lost;
+  // Counters below STAT_FRAMES_IN are drop reasons, so any of them from the host port is a drop.
   assign irq_sources[IRQ_HOST_IN_DROP] = reported[REPORTER_HOST_PORT]
       && reported_counter[REPORTER_HOST_PORT] < STAT_COUNTER_W'(STAT_FRAMES_IN);
 
-  // Registers and table access
+  // Registers and tables
   kgw_regs #(
     .NUM_WINDOWS(NUM_WINDOWS),
     .NUM_TABLE_UNITS(NUM_TABLE_UNITS),
@@ -287,7 +335,7 @@ module kgw_top
     .rst_n(rst_n),
     .operational(operational),
     .init_done(init_time_base),
-    .csr(csr_windows[1]),
+    .csr(csr_windows[WINDOW_TIME_BASE]),
     .time_bus(time_bus),
     .time_ns(time_ns),
     .pulse_out(pulse_out)
@@ -299,12 +347,12 @@ module kgw_top
     .rst_n(rst_n),
     .operational(operational),
     .init_done(init_can_ingress),
-    .csr(csr_windows[2]),
-    .tables(table_units[0]),
-    .stat(reporters[0]),
+    .csr(csr_windows[WINDOW_CAN_INGRESS]),
+    .tables(table_units[TABLE_CAN_INGRESS]),
+    .stat(reporters[REPORTER_CAN_INGRESS]),
     .time_bus(time_bus),
     .fabric(sources[SRC_CAN_INGRESS]),
-    .buffer(buf_clients[0]),
+    .buffer(buf_clients[CLIENT_CAN_INGRESS]),
     .can_rx_valid(can_rx_valid),
     .can_rx_ready(can_rx_ready),
     .can_rx_first(can_rx_first),
@@ -327,8 +375,8 @@ module kgw_top
     .rst_n(rst_n),
     .operational(operational),
     .init_done(init_buf_mgr),
-    .csr(csr_windows[3]),
-    .tables(table_units[1]),
+    .csr(csr_windows[WINDOW_BUF_MGR]),
+    .tables(table_units[TABLE_BUF_MGR]),
     .clients(buf_clients)
   );
 
@@ -346,13 +394,13 @@ module kgw_top
     .rst_n(rst_n),
     .operational(operational),
     .init_done(init_packer),
-    .csr(csr_windows[4]),
-    .tables(table_units[2]),
-    .stat(reporters[1]),
+    .csr(csr_windows[WINDOW_PACKER]),
+    .tables(table_units[TABLE_PACKER]),
+    .stat(reporters[REPORTER_PACKER]),
     .time_bus(time_bus),
     .fabric_in(sinks[SINK_PACKER]),
     .fabric_out(sources[SRC_PACKER]),
-    .buffer(buf_clients[4]),
+    .buffer(buf_clients[CLIENT_PACKER]),
     .cycle(cycle),
     .frer(frer_generate)
   );
@@ -363,9 +411,9 @@ module kgw_top
     .rst_n(rst_n),
     .operational(operational),
     .init_done(init_frer),
-    .csr(csr_windows[5]),
-    .tables(table_units[3]),
-    .stat(reporters[2]),
+    .csr(csr_windows[WINDOW_FRER]),
+    .tables(table_units[TABLE_FRER]),
+    .stat(reporters[REPORTER_FRER]),
     .time_bus(time_bus),
     .generate_port(frer_generate),
     .contexts(frer_contexts),
@@ -374,8 +422,8 @@ module kgw_top
 
   // Egress schedulers
   logic [NUM_PORTS-1:0][NUM_TC-1:0] gate_state;
-  logic [NUM_PORTS-1:0][1:0] timestamp_valid;
-  logic [NUM_PORTS-1:0][1:0][7:0] timestamp_tag;
+  logic [NUM_PORTS-1:0][NUM_TX_QUEUES-1:0] timestamp_valid;
+  logic [NUM_PORTS-1:0][NUM_TX_QUEUES-1:0][TIMESTAMP_TAG_W-1:0] timestamp_tag;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress
     kgw_egress_sched #(
@@ -385,12 +433,12 @@ module kgw_top
       .rst_n(rst_n),
       .operational(operational),
       .init_done(init_egress[port]),
-      .csr(csr_windows[6 + port]),
-      .tables(table_units[7 + port]),
-      .stat(reporters[7 + port]),
+      .csr(csr_windows[WINDOW_EGRESS_SCHED_A + port]),
+      .tables(table_units[TABLE_EGRESS_SCHED_A + port]),
+      .stat(reporters[REPORTER_EGRESS_SCHED_A + port]),
       .time_bus(time_bus),
       .fabric_in(sinks[SINK_ETH_EGRESS_A + port]),
-      .buffer(buf_clients[7 + port]),
+      .buffer(buf_clients[CLIENT_EGRESS_SCHED_A + port]),
       .cycle(cycle[port]),
       .tx_express_tdata(eth_tx_express_tdata[port]),
       .tx_express_tkeep(eth_tx_express_tkeep[port]),
@@ -418,12 +466,12 @@ module kgw_top
       .rst_n(rst_n),
       .operational(operational),
       .init_done(init_eth_ingress[port]),
-      .csr(csr_windows[8 + port]),
-      .tables(table_units[4 + port]),
-      .stat(reporters[3 + port]),
+      .csr(csr_windows[WINDOW_ETH_INGRESS_A + port]),
+      .tables(table_units[TABLE_ETH_INGRESS_A + port]),
+      .stat(reporters[REPORTER_ETH_INGRESS_A + port]),
       .time_bus(time_bus),
       .fabric(sources[SRC_ETH_INGRESS_A + port]),
-      .buffer(buf_clients[1 + port]),
+      .buffer(buf_clients[CLIENT_ETH_INGRESS_A + port]),
       .frer_express(frer_contexts[2 * port]),
       .frer_preempt(frer_contexts[2 * port + 1]),
       .gate_state(gate_state[port]),
@@ -448,13 +496,13 @@ module kgw_top
     .rst_n(rst_n),
     .operational(operational),
     .init_done(init_unpacker),
-    .csr(csr_windows[10]),
-    .tables(table_units[6]),
-    .stat(reporters[5]),
+    .csr(csr_windows[WINDOW_UNPACKER]),
+    .tables(table_units[TABLE_UNPACKER]),
+    .stat(reporters[REPORTER_UNPACKER]),
     .time_bus(time_bus),
     .fabric_in(sinks[SINK_UNPACKER]),
     .fabric_out(sources[SRC_UNPACKER]),
-    .buffer(buf_clients[5])
+    .buffer(buf_clients[CLIENT_UNPACKER])
   );
 
   // CAN egress
@@ -463,11 +511,11 @@ module kgw_top
     .rst_n(rst_n),
     .operational(operational),
     .init_done(init_can_egress),
-    .csr(csr_windows[11]),
-    .stat(reporters[6]),
+    .csr(csr_windows[WINDOW_CAN_EGRESS]),
+    .stat(reporters[REPORTER_CAN_EGRESS]),
     .time_bus(time_bus),
     .fabric_in(sinks[SINK_CAN_EGRESS]),
-    .buffer(buf_clients[6]),
+    .buffer(buf_clients[CLIENT_CAN_EGRESS]),
     .can_tx_valid(can_tx_valid),
     .can_tx_ready(can_tx_ready),
     .can_tx_first(can_tx_first),
@@ -494,7 +542,7 @@ module kgw_top
     .rst_n(rst_n),
     .operational(operational),
     .init_done(init_stats),
-    .csr(csr_windows[12]),
+    .csr(csr_windows[WINDOW_STATS]),
     .reporters(reporters)
   );
 
@@ -504,13 +552,13 @@ module kgw_top
     .rst_n(rst_n),
     .operational(operational),
     .init_done(init_host_port),
-    .csr(csr_windows[13]),
-    .stat(reporters[9]),
+    .csr(csr_windows[WINDOW_HOST_PORT]),
+    .stat(reporters[REPORTER_HOST_PORT]),
     .time_bus(time_bus),
     .fabric_out(sources[SRC_HOST_INGRESS]),
     .fabric_in(sinks[SINK_HOST_EGRESS]),
-    .ingress_buffer(buf_clients[3]),
-    .egress_buffer(buf_clients[9]),
+    .ingress_buffer(buf_clients[CLIENT_HOST_INGRESS]),
+    .egress_buffer(buf_clients[CLIENT_HOST_EGRESS]),
     .timestamp_valid(timestamp_valid),
     .timestamp_tag(timestamp_tag),
     .report_lost(report_lost),
