@@ -6,9 +6,8 @@ redundant TSN backbone of two 1 Gb/s Ethernet ports. CAN frames are packed
 into containers that leave at scheduled slots, replicated on both ports with
 one IEEE 802.1CB sequence number, and containers received on either port are
 deduplicated, unpacked and released to the CAN controllers at a set launch
-time. This document gives everything that is seen at the block's ports and
-registers. The unit chapters at the end give each unit's registers, tables
-and rules.
+time. What you see at the block's ports and registers is specified here,
+and each unit's registers, tables and rules are given in its own chapter.
 
 Every interface is synchronous to the one clock ``clk`` (333 MHz, 3.0 ns).
 All ports are sampled on its rising edge.
@@ -195,17 +194,17 @@ port B).
 Streams and byte order
 ~~~~~~~~~~~~~~~~~~~~~~
 
-On every 32-bit stream byte ``k`` of a frame is carried in beat ``k / 4``
-on ``tdata[8j+7:8j]`` with ``j = k mod 4``, and ``tkeep`` marks the valid
-bytes of the last beat (every other beat is full). The MAC client
-interfaces carry frames from the destination MAC address to the end of the
-payload: the MAC adds preamble and FCS on transmit and removes them on
-receive. On receive ``tuser`` on the last beat marks a frame that the MAC
-found bad (FCS or symbol error). Multi-byte protocol fields are big-endian in
-the byte sequence.
+On every 32-bit stream, byte ``k`` of a frame is carried in beat ``k / 4``
+on ``tdata[8j+7:8j]`` with ``j = k mod 4``. Every beat is full except the
+last, whose valid bytes are marked by ``tkeep``. The MAC client interfaces
+carry frames from the destination MAC address to the end of the payload.
+The MAC adds preamble and FCS on transmit and removes them on receive. On
+receive, ``tuser`` on the last beat marks a frame that the MAC found bad
+(FCS or symbol error). Multi-byte protocol fields are big-endian in the byte
+sequence.
 
-On transmit a frame is driven without gaps once its first beat is accepted,
-as long as ``tready`` stays high. The preemptable interface can be paused
+On transmit, a frame is driven without gaps once its first beat is
+accepted, as long as ``tready`` stays high. The preemptable interface can be paused
 between beats by the MAC merge sublayer holding ``tready`` low.
 
 CAN handover
@@ -225,7 +224,7 @@ the header beat. The controller returns the tag with
 (``done`` low). A status whose tag matches no frame held by the controller
 is ignored and counted. The block raises ``can_tx_abort_request`` when a
 frame with a lower ID becomes eligible while another frame sits in the
-controller. It stays high until the status of that frame returns.
+controller, and holds it high until the status of that frame returns.
 
 Reset and the init sweep
 ------------------------
@@ -252,8 +251,8 @@ the whole block.
        and counted
    * - Ethernet receive
      - ``tready`` low
-     - Data is discarded up to and including the first ``tlast``; after
-       that ``tready`` stays high
+     - Data is discarded up to and including the first ``tlast``, and
+       ``tready`` then stays high
    * - Ethernet transmit
      - ``tvalid`` low, ``eth_hold_request`` low
      - Frames start at their schedule
@@ -361,17 +360,17 @@ records is 60 bytes (84 bytes on the wire with preamble, FCS and gap).
      - Data bytes, then zero padding to the record length
 
 The same record layout holds a CAN frame inside the block's buffer cells.
-In a container received by the block the channel field is the source
-channel and is not used for delivery: the stream's receive map chooses the
-destination channels.
+In a container received by the block, the channel field is the source
+channel. It is not used for delivery, because the stream's receive map
+chooses the destination channels.
 
 Hash functions
 --------------
 
 The CAN exact table and the stream identification tables are four-way
-hashed. Software places an entry in one of the four ways at the slot that the
+hashed. You place an entry in one of the four ways, at the slot that the
 way's hash selects. Both hashes run over a 64-bit key, from bit 63 down to
-bit 0, one bit per step:
+bit 0, one bit per step, as in this C code:
 
 .. code-block:: c
 
@@ -461,16 +460,18 @@ index out of range, and for a write that a unit refuses.
 Tables
 ~~~~~~
 
-Tables are read and written indirectly through the global window: select a
+You read and write tables indirectly through the global window. Select a
 table and an index, then read or write a 128-bit entry held in four data
 registers. The layout of each table's entry is given in its unit's chapter.
+
 Writes to lookup tables are staged, up to 16 at a time, and applied together
 by a commit. During a commit every lookup pipeline stops at a frame
 boundary, every staged write is applied in the order it was staged, and the
-pipelines resume, so a lookup sees either none or all of a commit. Frames
-that arrive during the pause at no more than the line rate of their port
-wait in the intake buffers and are not dropped. Gate lists and calendars are written directly into their admin
-bank and take effect at a configuration change (egress scheduler chapter).
+pipelines resume. A lookup therefore sees either none or all of a commit.
+Frames that arrive during the pause at no more than the line rate of their
+port wait in the intake buffers and are not dropped. Gate lists and
+calendars are written directly into their admin bank and take effect at a
+configuration change (see the egress scheduler chapter).
 
 .. list-table:: Tables
    :header-rows: 1
@@ -632,8 +633,8 @@ update of a request that entered before it. The unit chapters give the
 outcome for each case that a test can observe. The cases that concern the
 whole block are these:
 
-- A commit and a lookup: a lookup that started before the pause finishes
-  with the old tables, and every later lookup uses the new ones.
+- A lookup that started before the pause of a commit finishes with the old
+  tables, and every later lookup uses the new ones.
 - A table read during a commit waits until the commit ends.
 - A direct write into an admin bank that is armed for a configuration change
   is refused.
