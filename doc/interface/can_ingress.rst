@@ -133,7 +133,7 @@ has four ways of 512 entries, hashed with the CRC functions of the Hash
 functions section of this specification: way 0 at slot ``crc32[8:0]``, way 1 at ``crc32[20:12]``,
 way 2 at ``crc32c[8:0]`` and way 3 at ``crc32c[20:12]``. A frame hits way
 ``w`` when entry ``w * 512 + slot`` is valid and its stored key equals the
-frame's key. If software places one key in several ways, the lowest way wins.
+frame's key. If you place one key in several ways, the lowest way wins.
 An entry stored at a slot other than its key's hash slot never matches.
 
 At the same time the 64 masked rules are compared. Rule ``r`` matches when it
@@ -218,7 +218,7 @@ two cells and up to 76 bytes three cells.
 The record is written once per destination, in this order: the stream copy
 if the stream is valid, then one copy per forward channel from channel 0
 upwards. Every copy has its own cells and its own packet of one flit per
-cell, head flit first. Only the head flit carries a descriptor; the
+cell, head flit first. Only the head flit carries a descriptor, and the
 descriptor of every other flit is zero.
 
 .. list-table::
@@ -336,7 +336,7 @@ zero and a default entry reads everything but its action as zero.
      - Field
      - Tables
    * - 28:0
-     - ID (key bits 28:0; value for masked rules)
+     - ID (key bits 28:0, or the value for masked rules)
      - 0, 1
    * - 29
      - IDE (key bit 29)

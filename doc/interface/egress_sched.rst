@@ -33,7 +33,7 @@ The common unit ports come first in the usual order (``clk``, ``rst_n``,
        ``desc_eth_egress_t``
    * - ``buffer``
      - ``kgw_buf_if.client``
-     - Cell reads and frees only; allocation, write and link ports are
+     - Cell reads and frees only. The allocation, write and link ports are
        tied off
    * - ``cycle``
      - ``kgw_cycle_if.timer``
@@ -104,7 +104,7 @@ that is not listed and a write to a read-only register return
      - ``CYCLE_TIME``
      - RW
      - 1,000,000
-     - Admin cycle time in ns, 125,000 to 4,000,000; other values are
+     - Admin cycle time in ns, 125,000 to 4,000,000. Other values are
        refused
    * - 0x02, 0x03
      - ``BASE_TIME_LOW``, ``BASE_TIME_HIGH``
@@ -115,7 +115,7 @@ that is not listed and a write to a read-only register return
      - ``ENTRY_COUNT_0``, ``ENTRY_COUNT_1``
      - RW
      - 0
-     - Number of entries of gate list bank 0 or 1 (0 to 256); only the
+     - Number of entries of gate list bank 0 or 1 (0 to 256). Only the
        admin bank's count is writable
    * - 0x06
      - ``HOLD_ADVANCE``
@@ -183,7 +183,7 @@ that is not listed and a write to a read-only register return
      - ``TIMESTAMP_POP``
      - WO
      - 0
-     - Any write removes the oldest queued timestamp; reads return 0
+     - Any write removes the oldest queued timestamp. Reads return 0
    * - 0x16
      - ``TIMESTAMP_LOST``
      - RO
@@ -229,7 +229,7 @@ pipelines depend on a staged table.
      - Bit ``t`` high opens class ``t``
    * - 41:40
      - ``operation``
-     - 0 set, 1 set and hold, 2 set and release; 3 is refused
+     - 0 set, 1 set and hold, 2 set and release. 3 is refused
    * - 127:42
      - reserved
      - Written as zero, read as zero
@@ -297,8 +297,8 @@ The arm time ``t_arm`` is ``linear_ns`` in the clock after the clock in
 which the write to ``CONFIG_CHANGE`` is accepted. With
 ``T = t_arm + PACKING_LEAD + 4,096 ns``, the adjusted base time is
 
-- ``BASE_TIME`` if ``BASE_TIME`` is at or after ``T``;
-- otherwise the first ``BASE_TIME + n x CYCLE_TIME`` at or after ``T``.
+- ``BASE_TIME`` if ``BASE_TIME`` is at or after ``T``
+- otherwise the first ``BASE_TIME + n x CYCLE_TIME`` at or after ``T``
 
 The margin of 4,096 ns covers the arming itself (at most 75 clocks, or 225
 ns, with the divider free) and leaves the packer a full container build
@@ -356,12 +356,12 @@ Selection
 
 The class configuration decides the engine of each class. Each engine
 starts one frame at a time, and at most one frame starts per clock (express
-first). A class's head frame may start when
+first). A class's head frame may start when all of these hold:
 
-- its class's gate is open;
+- its class's gate is open
 - it is a host frame (``from_host`` = 1), or ``linear_ns[31:0]`` has
-  reached its ``container_time`` (wrap-safe comparison);
-- its wire time ends before the class's gate closes (guard band below);
+  reached its ``container_time`` (wrap-safe comparison)
+- its wire time ends before the class's gate closes (guard band below)
 - its length is within the class's current ``max_length``, and its wire
   time fits the class's window (see below).
 
@@ -549,7 +549,7 @@ Limits
 ------
 
 - Cycle time 125 us to 4 ms. The adjusted base time must lie within about
-  one second of the current time for the lookahead to cut at it; a base
+  one second of the current time for the lookahead to cut at it. A base
   time further ahead is cut once it comes within 1.07 s.
 - A backward step to more than 1 s before the operating base time is not
   supported.

@@ -22,14 +22,14 @@ Ports
      - Clock and synchronous reset
    * - ``operational``
      - in
-     - Block out of init; no request is taken before it
+     - Block out of init. No request is taken before it
    * - ``init_done``
      - out
      - The counter sweep has ended
    * - ``request``
      - ``kgw_frer_gen_if.generator``
-     - ``req_valid``, ``req_ready``, ``req_stream`` from the packer;
-       ``resp_valid``, ``resp_sequence`` back
+     - ``req_valid``, ``req_ready`` and ``req_stream`` from the packer, and
+       ``resp_valid`` and ``resp_sequence`` back
 
 Numbering
 ---------

@@ -30,8 +30,8 @@ Ports
      - 16-bit byte address, 32-bit data, ``pstrb``, ``pprot``
    * - ``windows[0:13]``
      - ``kgw_csr_if.master``
-     - ``windows[w]`` reaches the unit of register window *w*; ``windows[0]``
-       is tied off
+     - ``windows[w]`` reaches the unit of register window *w*, and
+       ``windows[0]`` is tied off
    * - ``table_units[0:8]``
      - ``kgw_table_if.master``
      - Table access bus and commit pause, one port per table owner
@@ -130,8 +130,8 @@ ignored.
      - ``CONTROL``
      - WO
      - 0
-     - Bit 0 ``STAGE_CLEAR``: a 1 discards every staged write (refused while
-       a commit runs); reads 0
+     - Bit 0 ``STAGE_CLEAR``. Writing 1 discards every staged write, and is
+       refused while a commit runs. Reads 0
    * - 0x010
      - ``SCRATCH``
      - RW
@@ -141,8 +141,8 @@ ignored.
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - Bits 18:0, one per interrupt event (see Interrupts); a 1 written
-       clears the bit
+     - Bits 18:0, one per interrupt event (see Interrupts). Writing 1 clears
+       the bit
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
@@ -167,7 +167,7 @@ ignored.
      - ``TABLE_COMMAND``
      - WO
      - 0
-     - Bits 1:0: 1 read, 2 stage a write, 3 direct write; reads 0
+     - Bits 1:0 (1 read, 2 stage a write, 3 direct write). Reads 0
    * - 0x05C
      - ``TABLE_STATUS``
      - RO
@@ -178,7 +178,7 @@ ignored.
      - ``COMMIT``
      - WO
      - 0
-     - Bit 0: a 1 starts a commit; reads 0
+     - Writing 1 to bit 0 starts a commit. Reads 0
    * - 0x064
      - ``COMMIT_STATUS``
      - RO
@@ -415,11 +415,11 @@ Every command waits while a commit runs and starts when it ends.
      - The owner reads the entry, and ``TABLE_DATA0`` to ``TABLE_DATA3`` take
        it when the access completes
      - Unknown table, or the owner answers ``resp_error`` (index out of
-       range); the data registers keep their value
+       range). The data registers keep their value
    * - 2
      - Stage a write
-     - The table, index and data are appended to the staging buffer; no unit
-       sees them yet
+     - The table, index and data are appended to the staging buffer, and no
+       unit sees them yet
      - Unknown table, a calendar or gate list, or 16 writes already staged
        (this also sets ``STAGE_OVERFLOW``)
    * - 3
@@ -441,15 +441,15 @@ A write of 1 to ``COMMIT`` starts a commit when none runs. ``COMMIT_STATUS``
 then reads ``BUSY`` with ``DONE``, ``ERROR`` and ``REFUSED`` cleared. The
 commit:
 
-1. raises ``pause_request`` on every port of ``table_units`` in the clock
-   after the ``COMMIT`` write's access phase starts (the ``PREADY`` clock);
-2. waits until every port shows ``paused``;
-3. issues the staged writes one at a time in the order they were staged, each
-   to its table's owner, and counts every ``resp_error`` as a refused write;
-4. drops ``pause_request`` after the answer to the last write, empties the
+1. Raises ``pause_request`` on every port of ``table_units`` in the clock
+   after the ``COMMIT`` write's access phase starts (the ``PREADY`` clock).
+2. Waits until every port shows ``paused``.
+3. Issues the staged writes one at a time in the order they were staged, each
+   to its table's owner, and counts every ``resp_error`` as a refused write.
+4. Drops ``pause_request`` after the answer to the last write, empties the
    staging buffer, sets ``DONE`` (and ``ERROR`` if any write was refused),
-   loads ``REFUSED`` and ``COMMIT_PAUSE``, and sets the interrupt bits;
-5. stays ``BUSY`` until every port has dropped ``paused``.
+   loads ``REFUSED`` and ``COMMIT_PAUSE``, and sets the interrupt bits.
+5. Stays ``BUSY`` until every port has dropped ``paused``.
 
 No staged write reaches a unit before every unit shows ``paused``, and
 ``pause_request`` stays high until the last one is answered, so no lookup sees
@@ -473,9 +473,9 @@ Requests that meet
    * - Requests
      - Outcome
    * - ``COMMIT`` while a commit runs
-     - Refused with ``PSLVERR``; the running commit is not affected
+     - Refused with ``PSLVERR``. The running commit is not affected
    * - ``TABLE_COMMAND`` (any code) while a commit runs
-     - Waits, then runs; a read returns the committed entry
+     - Waits, then runs. A read returns the committed entry
    * - ``CONTROL.STAGE_CLEAR`` while a commit runs
      - Refused with ``PSLVERR``
    * - Status event and a ``IRQ_STATUS`` clear of the same bit

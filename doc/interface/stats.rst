@@ -35,7 +35,7 @@ Ports
      - Register window 12
    * - ``reporters[0:9]``
      - ``kgw_stat_if.collector``
-     - One port per reporting unit (``NUM_REPORTERS``, 10); an event moves
+     - One port per reporting unit (``NUM_REPORTERS``, 10). An event moves
        when ``valid`` and ``ready`` are both high
 
 ``ready`` is low while ``operational`` or ``init_done`` is low, and otherwise
@@ -113,7 +113,7 @@ The window is at 0xC000. Offsets are byte offsets inside the window.
      - ``COUNTER_SELECT``
      - RW
      - 0
-     - Bits 5:0 counter id, bits 13:6 index, bits 15:14 set; bits 31:16 are
+     - Bits 5:0 counter id, bits 13:6 index, bits 15:14 set. Bits 31:16 are
        ignored and read 0
    * - 0x004
      - ``COUNTER_READ``

@@ -33,7 +33,8 @@ Ports
      - Core clock and synchronous reset
    * - ``operational``
      - in
-     - Block out of its init sweep; the pulse output stays low while it is low
+     - Block out of its init sweep. The pulse output stays low while it is
+       low
    * - ``init_done``
      - out
      - High from the first clock after reset (the unit has no sweep)
@@ -198,7 +199,7 @@ together.
      - Arming stops, nothing is armed
    * - ``CANCEL``
      - armed, in the clock the step is applied
-     - The step is applied and ``STEP_APPLIED`` is set; the cancel has no
+     - The step is applied and ``STEP_APPLIED`` is set. The cancel has no
        effect
    * - ``CANCEL``
      - armed, any other clock
@@ -267,7 +268,7 @@ bits read as 0 and writes to them are ignored.
      - ``TIME_NANOS``
      - RO
      - 0
-     - Bits 29:0 nanoseconds now; the read captures the other time words
+     - Bits 29:0 nanoseconds now. The read captures the other time words
    * - 0x004
      - ``TIME_SECONDS_LOW``
      - RO
@@ -302,13 +303,13 @@ bits read as 0 and writes to them are ignored.
      - ``INCREMENT_NS``
      - RW
      - 3
-     - Bits 7:0 whole nanoseconds per clock; a write also takes the staged
+     - Bits 7:0 whole nanoseconds per clock. A write also takes the staged
        fraction
    * - 0x024
      - ``INCREMENT_FRACTION``
      - RW
      - 0
-     - Staged fraction per clock; reads the staged value
+     - Staged fraction per clock, read back as staged
    * - 0x030
      - ``SET_SECONDS_LOW``
      - RW
@@ -323,7 +324,7 @@ bits read as 0 and writes to them are ignored.
      - ``SET_NANOS``
      - RW
      - 0
-     - Bits 29:0 nanoseconds for a time set; a value of 10^9 or more is
+     - Bits 29:0 nanoseconds for a time set. A value of 10^9 or more is
        refused
    * - 0x040
      - ``STEP_TARGET_LOW``
@@ -360,8 +361,8 @@ bits read as 0 and writes to them are ignored.
      - ``TIME_COMMAND``
      - WO
      - 0
-     - Write exactly one code: 1 ``SET``, 2 ``ARM``, 4 ``CANCEL``; any other
-       value is refused; reads 0
+     - Write one code (1 ``SET``, 2 ``ARM``, 4 ``CANCEL``). Any other value
+       is refused. Reads 0
    * - 0x064
      - ``TIME_STATUS``
      - RO
