@@ -293,7 +293,7 @@ from the first clock after reset, during the init sweep as well.
      - ``STATUS``
      - RO
      - 0
-     - Bit 0 ``INIT_DONE``: the init sweep has finished
+     - Bit 0 ``INIT_DONE``, set when the init sweep has finished
    * - 0x001
      - ``FREE_CELLS``
      - RO

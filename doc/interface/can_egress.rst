@@ -226,7 +226,7 @@ Transmit handover
      - Tag of the handover, valid on every beat
    * - ``can_tx_status_valid``, ``can_tx_status_tag``, ``can_tx_status_done``
      - in
-     - Status of a handed-over frame: done (1) or abort (0)
+     - Status of a handed-over frame, done (1) or abort (0)
    * - ``can_tx_abort_request``
      - out
      - Asks the controller to abort the frame it holds

@@ -115,7 +115,7 @@ Intake buffer
 
 Each channel holds up to 4 complete frames waiting for the pick and up to 32
 payload words (two maximum frames). The decision to store a frame is made at
-its header beat: the frame is stored only if fewer than 4 frames wait for the
+its header beat. The frame is stored only if fewer than 4 frames wait for the
 pick and the payload words held plus its own words are at most 32. A frame
 leaves the 4-frame count when it is picked, and its payload words are freed
 when the record writer has copied them, or when the frame is dropped by the
@@ -129,9 +129,9 @@ Classification
 --------------
 
 The lookup key is ``{31'b0, channel[2:0], ide, id[28:0]}``. The exact table
-has four ways of 512 entries, hashed with the CRC functions of the Hash
-functions section of this specification: way 0 at slot ``crc32[8:0]``, way 1 at ``crc32[20:12]``,
-way 2 at ``crc32c[8:0]`` and way 3 at ``crc32c[20:12]``. A frame hits way
+has four ways of 512 entries, hashed with the CRC functions given under Hash
+functions. Way 0 is at slot ``crc32[8:0]``, way 1 at ``crc32[20:12]``, way 2
+at ``crc32c[8:0]`` and way 3 at ``crc32c[20:12]``. A frame hits way
 ``w`` when entry ``w * 512 + slot`` is valid and its stored key equals the
 frame's key. If you place one key in several ways, the lowest way wins.
 An entry stored at a slot other than its key's hash slot never matches.
@@ -151,7 +151,7 @@ the default. Such a frame does not touch any token bucket.
 Policing
 --------
 
-Every rule has its own token bucket: exact entry ``i`` owns bucket ``i``,
+Every rule has its own token bucket. Exact entry ``i`` owns bucket ``i``,
 masked rule ``r`` owns bucket ``2048 + r`` and the default of channel ``c``
 owns bucket ``2112 + c``. The profile named in the action gives the rate and
 the burst. Tokens count record bytes, in units of 1/65,536,000 byte so that
@@ -207,16 +207,16 @@ Records and packets
 -------------------
 
 A passing frame counts ``STAT_FRAMES_IN`` and becomes one CAN record in the
-layout of the block conventions: byte 0 the record length, byte 1 source
-channel, IDE, FDF, BRS and ESI, byte 2 the DLC, bytes 4 to 7 the ID and bytes
-8 to 11 ``can_rx_timestamp``, both big-endian, then the data bytes and zero
-padding to the record length. Record byte ``k`` sits in cell ``k / 32`` at
+layout given under Container format. Byte 0 holds the record length, byte 1
+the source channel, IDE, FDF, BRS and ESI, byte 2 the DLC, bytes 4 to 7 the
+ID and bytes 8 to 11 ``can_rx_timestamp``, both big-endian. The data bytes
+and zero padding to the record length follow. Record byte ``k`` sits in cell ``k / 32`` at
 bits ``[8(k mod 32)+7 : 8(k mod 32)]``. Bytes of the last cell past the
 record are zero. A record of up to 32 bytes takes one cell, up to 64 bytes
 two cells and up to 76 bytes three cells.
 
-The record is written once per destination, in this order: the stream copy
-if the stream is valid, then one copy per forward channel from channel 0
+The record is written once per destination. The stream copy comes first if
+the stream is valid, then one copy per forward channel from channel 0
 upwards. Every copy has its own cells and its own packet of one flit per
 cell, head flit first. Only the head flit carries a descriptor, and the
 descriptor of every other flit is zero.
@@ -245,7 +245,7 @@ refused, the cells granted to that copy are freed again (they may have been
 written first) and the copy is dropped with ``DROP_NO_BUFFER``. A local copy
 that finds the best-effort pending list full is dropped with
 ``DROP_CONGESTED`` before any cell is requested. The stream copy is never
-dropped for a full scheduled pending list: it waits for room, which holds up
+dropped for a full scheduled pending list. It waits for room, which holds up
 the frames behind it. Other copies of a frame are not affected by the drop of
 one copy. Each pending list holds 4 packets. The two lanes are independent,
 so a stalled best-effort sink never holds a scheduled packet. On each lane
@@ -257,7 +257,7 @@ Statistics
 Every event goes to the channel set with index = source channel. Where the
 frame's action has a valid stream, the drops marked below also go to the
 stream set with index = stream handle. Events are not lost while the
-statistics port is busy: reports of the record writer wait in a queue of 4
+statistics port is busy. Reports of the record writer wait in a queue of 4
 that holds the writer up, and malformed and intake-full drops are counted per
 channel, up to 65,535 of each waiting. The order of events is free.
 
@@ -301,7 +301,7 @@ Tables
 ------
 
 Tables are reached through ``kgw_table_if`` with 128-bit entries. Bits not
-listed are reserved: write them as zero, they read as zero. A read returns
+listed are reserved. Write them as zero, and they read as zero. A read returns
 only the fields the table stores, so an exact entry reads its mask field as
 zero and a default entry reads everything but its action as zero.
 
@@ -382,7 +382,7 @@ zero and a default entry reads everything but its action as zero.
    * - 63
      - Unlimited
 
-The unit serves one table request at a time: ``req_ready`` stays low from
+The unit serves one table request at a time, so ``req_ready`` stays low from
 acceptance until the response. An index out of range or a table id other than
 0 to 3 is answered with ``resp_error`` in the clock after acceptance and
 changes nothing. Every other request is answered 10 clocks after acceptance,
@@ -399,7 +399,7 @@ When ``pause_request`` rises the unit stops picking frames and raises
 the pause finish with the old tables and every frame picked after it uses
 the new ones. The intake keeps accepting beats during the pause, and the
 walker keeps running. A write that arrives outside a pause is also applied
-between two lookups: the unit stops picking until the rule stages hold no
+between two lookups. The unit stops picking until the rule stages hold no
 frame, so every lookup sees an entry either whole before or whole after the
 write. Writes are applied in the order they are accepted.
 
@@ -439,7 +439,7 @@ Reset
 
 ``rst_n`` resets every control register, empties every queue and drops every
 frame and copy in progress. RAM contents are kept. After reset the unit runs
-its init sweep of 512 clocks: it clears every exact entry, sets the policer
+its init sweep of 512 clocks, which clears every exact entry, sets the policer
 profiles to their reset values and empties the masked and default buckets.
 ``init_done`` rises at the end. Table requests are accepted from that clock
 on, and register requests from the first clock after reset. Until

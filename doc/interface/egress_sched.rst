@@ -53,7 +53,7 @@ The common unit ports come first in the usual order (``clk``, ``rst_n``,
        ``t`` is open
    * - ``timestamp_valid[1:0]``, ``timestamp_tag[1:0]``
      - out
-     - Bit 0 express, bit 1 preemptable: high in the clock of the
+     - Bit 0 express, bit 1 preemptable. High in the clock of the
        first-word handshake of a frame with ``timestamp_request``, with its
        ``timestamp_tag``, for the host port's reports
 
@@ -324,7 +324,7 @@ lowers it at ``S - RELEASE_ADVANCE``. A set entry leaves it as it is. The
 advances are those of the schedule the entry belongs to, so the first
 entries of an armed list use the admin values. The output follows the
 latest event that is due, two clocks late in the same way as
-``gate_state``: it changes in the second clock after the first clock whose
+``gate_state``. It changes in the second clock after the first clock whose
 ``linear_ns`` has reached the event time.
 
 An event comes on time as long as its entry is one of the seven entries
@@ -348,7 +348,7 @@ the best-effort lane also waits while 192 slots are taken by best-effort
 frames, so host traffic cannot hold back containers.
 
 A frame whose ``length`` is above its class's ``max_length`` when its head
-flit arrives is dropped: each of its cells is freed as its flit arrives and
+flit arrives is dropped. Each of its cells is freed as its flit arrives, and
 one ``DROP_OVERSIZE`` event is sent.
 
 Selection
@@ -367,9 +367,10 @@ first). A class's head frame may start when all of these hold:
 
 Among the classes of an engine whose head frames may start, the strict
 class with the highest number goes first. When no strict class can start,
-deficit round robin runs among the others: a class whose deficit is at
-least its head frame's length may start, the classes in turn starting after
-the last one served, and the frame's length is taken from its deficit. When
+deficit round robin runs among the others. A class whose deficit is at
+least its head frame's length may start, the classes taking turns from the
+one after the last one served, and the frame's length is taken from its
+deficit. When
 none of the waiting classes has enough deficit, each of them gets its
 quantum added. A class whose queue is empty has its deficit set to zero.
 Lengths and quanta count the frame bytes without FCS. A new ``quantum`` is
@@ -383,8 +384,8 @@ that wait across a gate-list swap.
 Guard band
 ~~~~~~~~~~
 
-The wire time of a frame is ``(length + 24) x BYTE_TIME`` ns: preamble (8),
-frame, FCS (4) and inter-frame gap (12). A frame is offered (first
+The wire time of a frame is ``(length + 24) x BYTE_TIME`` ns, which covers
+preamble (8), frame, FCS (4) and inter-frame gap (12). A frame is offered (first
 ``tvalid``) at time ``t`` only if ``t + wire time`` is at or before the
 time the class's gate next closes. The unit finds the close in a lookahead
 of the seven entries after the entry in force. Where the gate stays open

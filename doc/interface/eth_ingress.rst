@@ -139,8 +139,8 @@ the frame's one drop reason.
    * - 4
      - EtherType 0x88F7 (PTP), or no identification hit while
        ``UNMATCHED_TO_HOST`` is set
-     - Host frame: ``DROP_NO_BUFFER`` if a cell was refused, otherwise
-       sent to the host
+     - Host frame, dropped with ``DROP_NO_BUFFER`` if a cell was refused and
+       otherwise sent to the host
    * - 5
      - No identification hit
      - ``DROP_FILTERED``
@@ -482,8 +482,8 @@ acceptance. An unmapped offset or a write to ``STATUS`` answers
      - ``CONTROL``
      - RW
      - 0
-     - 0 ``UNMATCHED_TO_HOST``: frames without an identification hit go to
-       the host instead of ``DROP_FILTERED``
+     - Bit 0 ``UNMATCHED_TO_HOST``. Frames without an identification hit go
+       to the host instead of ``DROP_FILTERED``
 
 Reset and init
 --------------
@@ -551,8 +551,9 @@ staging and queue limits and the commit pause rules.
      - 60 frames on one meter from both contexts at one beat per clock.
        Exactly 20 green, 15 yellow and 25 red frames in any order
    * - ``meter_refill``
-     - A committed rate of 10 bytes per microsecond: a burst drains the
-       bucket, 24 us refill it to its size, 6 us are not enough for a frame
+     - A committed rate of 10 bytes per microsecond. A burst drains the
+       bucket, 24 us refill it to its size, and 6 us are not enough for a
+       frame
    * - ``random``
      - Random filters, gates, meters, refusals, PTP and MAC errors with
        back-pressure on every port (two seeds)

@@ -133,8 +133,8 @@ Pipeline and shared state
 -------------------------
 
 All stream state lives in one RAM word per stream. Every agent that reads or
-writes it goes through one read-modify-write pipeline: context requests,
-walker visits, register accesses and table accesses. An arbiter admits at
+writes it (context requests, walker visits, register accesses and table
+accesses) goes through one read-modify-write pipeline. An arbiter admits at
 most one request per clock, in this priority order:
 
 1. a table access,
@@ -147,8 +147,8 @@ A request sees the effect of every request admitted before it, on any
 stream, in admission order. Two requests on one stream in the same clock are
 ordered by the arbiter. Requests in adjacent clocks take the newer state by
 forwarding. The pipeline is the one checked by the FRER model in the
-protocol models chapter: read, compute and write stages with forwarding from
-the compute and write stages. The RAM read issued in the admission clock
+protocol models chapter, with read, compute and write stages and forwarding
+from the compute and write stages. The RAM read issued in the admission clock
 misses the write of that same clock, so the result written in the previous
 clock is forwarded too.
 
@@ -213,7 +213,7 @@ Offsets are word offsets inside the FRER window. Every other offset answers
 
 ``STREAM_STATE`` and ``STREAM_VISIT`` answer one clock after their pipeline
 write stage, the other registers one clock after they are accepted. Only one
-register access is in progress at a time: a request that arrives while a
+register access is in progress at a time. A request that arrives while a
 ``STREAM_STATE`` read or a ``STREAM_VISIT`` write is in the pipeline waits
 with ``req_ready`` low until that access has been answered.
 

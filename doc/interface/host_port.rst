@@ -201,8 +201,8 @@ Host ingress
 
 ``host_in_tready`` is high while the unit can take a beat, and the unit takes
 one beat per clock for as long as the buffer and the fabric keep up. It goes
-low only for back-pressure: while the cells of earlier frames wait for their
-allocation or write, while four stored frames wait to be sent, or while a
+low only for back-pressure, which is while the cells of earlier frames wait
+for their allocation or write, while four stored frames wait to be sent, or while a
 port's 64-entry cell list is full. The host is never dropped for a full
 queue.
 
@@ -307,7 +307,7 @@ The frames then wait in the Ethernet ingress pending lists and in account
 "no buffer". Scheduled traffic, CAN delivery and the other port do not wait
 for the host.
 
-Messages to the host are whole: once the first beat of a message is
+Messages to the host are whole. Once the first beat of a message is
 offered, the unit sends the rest before it starts another message. Between
 messages, a waiting timestamp report goes ahead of a waiting frame. Frames
 are sent in the order they reach the sink.
@@ -352,7 +352,7 @@ The following tagged frames get no report at all: a frame that the egress
 scheduler drops as oversize (at entry or at the head of its class, which
 includes a frame whose class limit was lowered while it waited across a
 gate-list swap), a frame lost to a reset of the block, and a report lost in
-a full queue. Host software must time out a tag that gets no report.
+a full queue. Your host software must time out a tag that gets no report.
 
 Registers
 ---------

@@ -205,7 +205,7 @@ Streams
    * - 65:64
      - ``port_mask``
      - Bit 64 port A, bit 65 port B. A slot of a stream with mask 0 is
-       skipped: nothing is removed, counted or sent.
+       skipped, and nothing is removed, counted or sent.
    * - 67:66
      - reserved
      -
@@ -223,7 +223,7 @@ Streams
      - Nanoseconds. A record older than this is sent first. 0 turns aging off.
 
 Reserved bits are not stored and read as 0. The init sweep clears every stream
-entry. Stream entries are lookup state. Write them inside a commit: while
+entry. Stream entries are lookup state, so write them inside a commit. While
 ``pause_request`` is high the packer starts no new slot, and it raises
 ``paused`` at most two clocks after the request. A slot that started before
 the pause keeps the entry it read. Fired slots wait in their queues during the
@@ -300,7 +300,7 @@ descriptor):
    * - ``from_host``, ``timestamp_request``, ``timestamp_tag``, reserved
      - 0
 
-If the buffer manager refuses a cell of a copy, that copy is abandoned: its
+If the buffer manager refuses a cell of a copy, that copy is abandoned. Its
 cells are freed, nothing of it is sent, and ``DROP_NO_BUFFER`` is counted once.
 The other copy is not affected, and the records of the slot are consumed as if
 the copy had been sent.
@@ -461,15 +461,16 @@ need a cycle of at least 344 us. The packer does not check this bound.
 Where requests meet
 -------------------
 
-* A record arrival and a slot on the same queue: the arrival is eligible only
-  if its tail flit was accepted before the sequence request was raised, as
+* When a record arrival and a slot meet on the same queue, the arrival is
+  eligible only if its tail flit was accepted before the sequence request was raised, as
   stated above. The queue pipeline orders all operations on one queue and
   forwards the newest state, so no record is lost or taken twice.
-* Slots of both ports firing in the same clock: the earlier container time is
-  built first, port A's on a tie.
-* A table read of a stream entry and a slot's lookup: the slot goes first.
-* A calendar write or an admin length write and an armed change of the same
-  port: the write is refused.
+* When slots of both ports fire in the same clock, the earlier container time
+  is built first, port A's on a tie.
+* When a table read of a stream entry meets a slot's lookup, the slot goes
+  first.
+* A calendar write or an admin length write to a port with an armed change
+  is refused.
 * Frees from copied records, abandoned copies and expired records share the
   buffer manager's free port in that order of priority. A free that has been
   presented stays until it is taken.

@@ -4,7 +4,7 @@ Register unit
 The register unit (``kgw_regs``) is the block's APB4 slave. It serves the
 global registers of window 0 itself and forwards every access to windows 1 to
 13 to the owning unit over that unit's ``kgw_csr_if``. It also runs the table
-access of the whole block: a table read or a direct write goes straight to the
+access of the whole block. A table read or a direct write goes straight to the
 unit that owns the table, while writes to lookup tables are staged, up to 16,
 and applied together by a commit during which every unit's lookups are paused.
 Finally it collects interrupt sources into one ``irq`` line.
@@ -497,7 +497,7 @@ it, and drop it after ``pause_request`` falls.
 Reset
 -----
 
-A reset ends an access and a commit at once: ``PREADY`` and ``pause_request``
+A reset ends an access and a commit at once. ``PREADY`` and ``pause_request``
 fall, the staging buffer is emptied, and every register returns to its reset
 value. What the owning units keep of a commit cut by a reset is given in their
 own chapters.
