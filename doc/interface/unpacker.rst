@@ -70,7 +70,7 @@ conventions. The unpacker takes one container at a time. It lowers
 The stream that selects the receive map entry and the counters is the
 descriptor's ``stream``. The stream handle byte of the header is not read.
 
-First pass: checks
+First pass, checks
 ------------------
 
 The checks below run in this order, and the first one that fails gives the
@@ -115,7 +115,7 @@ the reserved bytes, the channel field and the reserved bits of a record, and
 the padding are passed over. The first pass takes about one clock per record
 plus the read latency of each cell, and three more clocks for the launch time.
 
-Second pass: fan-out
+Second pass, fan-out
 --------------------
 
 The receive map entry of the stream is read once per container, before the
