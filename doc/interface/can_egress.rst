@@ -62,7 +62,8 @@ differences, so a time *a* has reached *b* when ``a - b`` modulo 2\
 :sup:`32` is below 2\ :sup:`31`.
 
 A frame is taken when its tail flit is accepted. It carries one to three
-cells, and the record in the cells follows the block conventions. In the
+cells, and the record in the cells has the layout given under Container
+format. In the
 clock that the shared intake stage takes the frame (see "Intake"), the unit
 samples the count as the frame's arrival time and decides two things:
 

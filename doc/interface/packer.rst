@@ -64,7 +64,7 @@ Records and queues
 CAN ingress sends each record as one packet on the scheduled virtual channel,
 head flit first with a ``desc_packer_t`` descriptor, one flit per cell and at
 most three cells. The record occupies the cells from byte 0 of the first cell,
-in the CAN record layout of the block conventions. The packer reads
+in the CAN record layout given under Container format. The packer reads
 ``stream``, ``channel``, ``length`` and ``intake_age`` from the descriptor and
 does not look at the record bytes. ``sof_time`` is not used, because the record
 carries its own timestamp. The best-effort lane of ``fabric_in`` is held not
@@ -272,7 +272,7 @@ cells are read once, copied into the container and freed. An expired record's
 cells are freed without being read. Records that were not taken stay at the
 heads of their queues.
 
-The container follows the format of the block conventions. The packer fills
+The container has the layout given under Container format. The packer fills
 the source MAC from the port's ``SOURCE_MAC`` registers, the tag from the stream
 entry, the sequence number from FRER, and the record count and record bytes from
 the selection. The frame length is 40 plus the record bytes, or 60 if that is

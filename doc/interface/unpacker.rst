@@ -63,8 +63,8 @@ Intake
 A container is taken as one packet. The descriptor of the head flit gives the
 frame length in bytes without FCS (``length``), the stream, the receiving
 port and the sequence number. The frame bytes sit in the cells in flit order,
-byte *k* at bits [8k+7:8k] of cell *k* / 32, with the layout of the block
-conventions. The unpacker takes one container at a time. It lowers
+byte *k* at bits [8k+7:8k] of cell *k* / 32, with the layout given under
+Container format. The unpacker takes one container at a time. It lowers
 ``fabric_in.ready`` from the tail flit until the container's cells are freed.
 
 The stream that selects the receive map entry and the counters is the
