@@ -537,7 +537,7 @@ Reset and init
 --------------
 
 ``rst_n`` resets every control register, the class configuration and the
-entry counts, so a schedule must be written and armed again after a reset.
+entry counts, so you must write and arm the schedule again after a reset.
 Gate list contents are not reset. ``init_done`` rises one clock after reset
 because the descriptor slots are handed out fresh before any is reused.
 Until ``operational`` is high, ``fabric_in.ready``, ``csr.req_ready`` and

@@ -446,7 +446,7 @@ clock in which ``operational`` is high, ``host_in_tready`` is high and the
 unit discards every beat up to and including the first ``tlast``, because the
 host may resume in the middle of a message. The discarded beats are not
 counted. ``STATUS`` bit 1 rises after that ``tlast``. On ``host_out`` the
-first message after reset starts with its header beat, so the host must
+first message after reset starts with its header beat, so your host must
 discard a message that a reset cut short (``tvalid`` falls without
 ``tlast``). A register access in the first clock after ``operational`` rises
 is accepted.

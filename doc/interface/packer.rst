@@ -113,9 +113,8 @@ and brought in by an armed change, exactly as later calendars are.
      - reserved
      - Write 0. Reads return 0.
 
-Entries must be sorted by offset, and every offset must be below the cycle
-time. A stream must be listed in the calendar of the lowest port in its port
-mask only. The packer builds the copies that the stream's port mask asks for,
+You must sort the entries by offset and keep every offset below the cycle
+time. List a stream only in the calendar of the lowest port in its port mask. The packer builds the copies that the stream's port mask asks for,
 whatever calendar the slot comes from, so a stream listed in both calendars is
 built twice per cycle.
 
