@@ -558,65 +558,81 @@ port. The statistics chapter gives how a counter is selected and read.
 
    * - Id
      - Reason
-     - Where
+     - Unit
+     - Cause
    * - 1
      - No rule
-     - CAN ingress, no exact or masked match and the channel drops by
-       default, or the matching rule names no destination
+     - CAN ingress
+     - No exact or masked match and the channel drops by default, or the
+       matching rule names no destination
    * - 2
      - Malformed
-     - CAN ingress, payload beats disagree with the DLC or the header beat
-       is missing
+     - CAN ingress
+     - Payload beats disagree with the DLC, or the header beat is missing
    * - 3
      - Policed
-     - CAN ingress, the rule's token bucket is empty
+     - CAN ingress
+     - The rule's token bucket is empty
    * - 4
      - No buffer
-     - Any producer, the account refused a cell
+     - Any producer
+     - The account refused a cell
    * - 5
      - Congested
-     - Any producer, its best-effort pending list is full, or a CAN intake
-       buffer overflowed
+     - Any producer
+     - Its best-effort pending list is full, or a CAN intake buffer overflowed
    * - 6
      - Expired
-     - Packer, a record older than the stream's maximum age
+     - Packer
+     - A record is older than the stream's maximum age
    * - 7
      - Transmit queue full
-     - CAN egress, the channel's backlog is at its cap
+     - CAN egress
+     - The channel's backlog is at its cap
    * - 8
      - MAC error
-     - Ethernet ingress, ``tuser`` on the last beat
+     - Ethernet ingress
+     - ``tuser`` on the last beat
    * - 9
      - Length
-     - Ethernet ingress, frame shorter than its headers or over the
-       stream's maximum SDU
+     - Ethernet ingress
+     - The frame is shorter than its headers or over the stream's maximum SDU
    * - 10
      - Filtered
-     - Ethernet ingress, no stream matched or the stream is disabled
+     - Ethernet ingress
+     - No stream matched, or the stream is disabled
    * - 11
      - Gate closed
-     - Ethernet ingress, the stream gate is closed
+     - Ethernet ingress
+     - The stream gate is closed
    * - 12
      - Meter red
-     - Ethernet ingress, the flow meter marked the frame red
+     - Ethernet ingress
+     - The flow meter marked the frame red
    * - 13
      - FRER discard
-     - FRER recovery, a duplicate or a rogue sequence number
+     - FRER recovery
+     - A duplicate or a rogue sequence number
    * - 14 to 18
      - Bad version, bad length, bad count, bad DLC, truncated
-     - Unpacker, the whole container is discarded
+     - Unpacker
+     - The whole container is discarded
    * - 19
      - Oversize
-     - Egress scheduler, longer than the traffic class's maximum frame
+     - Egress scheduler
+     - The frame is longer than the traffic class's maximum frame
    * - 20
      - No host
      - Reserved
+     -
    * - 21
      - Late
      - Reserved
+     -
    * - 22
      - Launch out of range
-     - Unpacker, the container time plus the stream's latency is more than
+     - Unpacker
+     - The container time plus the stream's latency is more than
        2\ :sup:`31` - 1 ns after the time or more than 2\ :sup:`30` ns before
        it, so the whole container is discarded
 
