@@ -68,7 +68,7 @@ module tb;
     end
   endfunction
 
-  // Counter map from the specification: key of the counter, or -1
+  // Map a selection to its counter key, or -1
   function automatic int counter_key(input stat_event_t selection);
     int id;
     int index;
@@ -147,7 +147,7 @@ module tb;
   longint unsigned watch_before_accept;
   bit reset_previous;
 
-  // Monitor: count every accepted event
+  // Count every accepted event
   always @(posedge clk) begin
     cycle++;
     if (csr.req_valid && csr.req_ready) begin
@@ -246,7 +246,7 @@ module tb;
     $display("%s: %0d counters checked, %0d events accepted", test_name, checked, accepted_total);
   endtask
 
-  // Pool of events: shared words, every set, some unmapped
+  // Pool of events
   task automatic build_pool(input int size, input bit with_unmapped);
     event_pool.delete();
     for (int index = 0; index < size; index++) begin
