@@ -30,9 +30,10 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Top ANDs every unit's init_done; this unit is alone here
+  // Go operational at this unit's own init_done, as the top would with it alone
   assign operational = init_done;
 
+  // Count an error and print the first 20
   task automatic fail(input string message);
     errors++;
     if (errors <= 20) begin
@@ -72,6 +73,7 @@ module tb;
     end
   end
 
+  // Clear the counter model
   task automatic reset_model();
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       model_counter[stream] = '0;
@@ -79,8 +81,10 @@ module tb;
     expected_stream.delete();
   endtask
 
+  // Reset the unit and wait for its init sweep
   task automatic apply_reset();
     int cycles;
+
     rst_n = 1'b0;
     request.req_valid = 1'b0;
     request.req_stream = '0;
@@ -88,6 +92,7 @@ module tb;
     #1;
     rst_n = 1'b1;
     reset_model();
+
     cycles = 0;
     while (!init_done) begin
       if (request.req_ready) begin
@@ -114,6 +119,7 @@ module tb;
     request.req_valid = 1'b0;
   endtask
 
+  // Wait for every response
   task automatic drain();
     repeat (4) @(posedge clk);
     #1;
@@ -191,6 +197,8 @@ module tb;
     end
     $display("reset in mid-traffic");
     apply_reset();
+
+    // Send one request in the first clock after init
     request.req_valid = 1'b1;
     request.req_stream = 8'd3;
     @(posedge clk);
@@ -200,6 +208,7 @@ module tb;
     end
     request.req_valid = 1'b0;
     drain();
+
     if (model_counter[3] != 16'd1) begin
       fail("first request after init did not see a cleared counter");
     end
@@ -217,6 +226,7 @@ module tb;
     end
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
+
     apply_reset();
     case (test_name)
       "back_to_back": test_back_to_back();
@@ -225,6 +235,8 @@ module tb;
       "reset_traffic": test_reset_traffic();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+
+    // Report
     $display("%0d responses checked", checked);
     if (checked == 0) begin
       fail("no response was checked");
