@@ -26,7 +26,7 @@ module tb;
     $fatal(1, "watchdog");
   end
 
-  // Two-port wrappers: flops and macro rows, power-of-two and other depths
+  // Two-port wrappers, flops and macro rows of several depths
   ram_1r1w_check #(
       .DEPTH(32),
       .WIDTH(16),
@@ -40,6 +40,7 @@ module tb;
       .errors(check_errors[0]),
       .reads_checked(reads_checked[0])
   );
+
   ram_1r1w_check #(
       .DEPTH(24),
       .WIDTH(16),
@@ -53,6 +54,7 @@ module tb;
       .errors(check_errors[1]),
       .reads_checked(reads_checked[1])
   );
+
   ram_1r1w_check #(
       .DEPTH(256),
       .WIDTH(40),
@@ -66,6 +68,7 @@ module tb;
       .errors(check_errors[2]),
       .reads_checked(reads_checked[2])
   );
+
   ram_1r1w_check #(
       .DEPTH(264),
       .WIDTH(40),
@@ -79,6 +82,7 @@ module tb;
       .errors(check_errors[3]),
       .reads_checked(reads_checked[3])
   );
+
   ram_1r1w_check #(
       .DEPTH(100),
       .WIDTH(64),
@@ -107,6 +111,7 @@ module tb;
       .errors(check_errors[5]),
       .reads_checked(reads_checked[5])
   );
+
   ram_sp_check #(
       .DEPTH(40),
       .WIDTH(8),
@@ -120,6 +125,7 @@ module tb;
       .errors(check_errors[6]),
       .reads_checked(reads_checked[6])
   );
+
   ram_sp_check #(
       .DEPTH(512),
       .WIDTH(32),
@@ -133,6 +139,7 @@ module tb;
       .errors(check_errors[7]),
       .reads_checked(reads_checked[7])
   );
+
   ram_sp_check #(
       .DEPTH(600),
       .WIDTH(32),
@@ -146,6 +153,7 @@ module tb;
       .errors(check_errors[8]),
       .reads_checked(reads_checked[8])
   );
+
   ram_sp_check #(
       .DEPTH(1088),
       .WIDTH(64),
@@ -159,6 +167,7 @@ module tb;
       .errors(check_errors[9]),
       .reads_checked(reads_checked[9])
   );
+
   ram_sp_check #(
       .DEPTH(2048),
       .WIDTH(39),
