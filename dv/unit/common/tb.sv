@@ -262,7 +262,7 @@ module tb;
       .grant_index(arb4_grant_index)
   );
 
-  // Rotating priority model: the first requester at or after the pointer
+  // Grant the first requester at or after the pointer
   function automatic int arb_expected(int size, logic [ARB_MAX-1:0] req, int pointer);
     for (int offset = 0; offset < size; offset++) begin
       int candidate;
