@@ -248,7 +248,7 @@ module tb;
     return candidates[random_below(candidates.size())];
   endfunction
 
-  // Engine: check answers, apply handshakes to the model in order, raise new requests
+  // Check answers, update the model and raise new requests
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_state();
