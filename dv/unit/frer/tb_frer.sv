@@ -475,7 +475,8 @@ module tb;
     idle(4);
   endtask
 
-  // Compare counters. A background walker visit may have reset an expired stream the model has not touched.
+  // Compare counters
+  // A background walker visit may have reset an expired stream that the model has not touched.
   task automatic check_counters();
     int tick;
     int walker_resets;
