@@ -69,7 +69,7 @@
     in_keeps.push_back(keep);
   endtask
 
-  // Predict and queue a frame to send, by the drop rules of the host port chapter
+  // Predict and queue a frame to send
   task automatic send(input int ports, input int tc, input bit timestamp, input int tag, input bytes_t data,
                       input bit refused);
     drop_reason_e reason;
@@ -160,7 +160,7 @@
     egress_latency = '{egress_a, egress_b};
   endtask
 
-  // Time arithmetic of the specification
+  // Time arithmetic
   function automatic void add_nanos(inout longint seconds, inout int nanos, input int delta);
     longint total;
     total = longint'(nanos) + delta;
@@ -274,7 +274,7 @@
       fail($sformatf("%0d frames to the host, %0d expected", frame_index, expected_host.size()));
     end
 
-    // Timestamps: the captured time plus the port's latency, in capture order
+    // Add the port's latency to each captured time, in capture order
     foreach (captured[index]) begin
       report_model_t expected;
       expected = '{port: captured[index].port, interface_index: captured[index].interface_index,
