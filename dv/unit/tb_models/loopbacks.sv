@@ -100,7 +100,8 @@ module loop_can_block
       can_rx_ready[c] <= (rst_n === 1'b1) && ($urandom_range(99) < ready_percent);
     end
 
-    // Hand frames to the controller, holding each beat until it is taken; a reset abandons the frame
+    // Hand frames to the controller, holding each beat until it is taken
+  // A reset abandons the frame in progress.
     always @(posedge clk) begin
       if (rst_n !== 1'b1) begin
         if (tx_beat[c] > 0) begin
@@ -220,7 +221,7 @@ module loop_eth_block
   logic        rx_tvalid[NUM_PORTS][LANES];
   logic        rx_tready;
 
-  // Receive ready low in reset and during a short sweep, as the specification has it
+  // Hold receive ready low in reset and a short sweep
   always @(posedge clk) begin
     if (rst_n !== 1'b1) sweep_left <= SWEEP_CLOCKS;
     else if (sweep_left > 0) sweep_left <= sweep_left - 1;
@@ -363,8 +364,7 @@ module loop_host_block #(
 );
   timeunit 1ns; timeprecision 1ps;
 
-  // Stand-in map: the table registers of the registers chapter, an ID word, and 16 plain
-  // registers in window 1
+  // Stand-in map with the table registers, an ID word and 16 plain registers in window 1
   localparam logic [15:0] ID = 16'h0000;
   localparam logic [15:0] STATUS = 16'h0008;
   localparam logic [15:0] SELECT = 16'h0040;

@@ -30,7 +30,7 @@ module tb;
 
   always #1.5 clk = ~clk;
 
-  // Stand-in time base: nanoseconds since reset release
+  // Stand-in time base
   always @(posedge clk) time_ns <= (rst_n === 1'b1) ? time_ns + 32'd3 : 32'd0;
 
   // Cycle watchdog
@@ -1180,8 +1180,8 @@ module tb;
     check({bytes[32], bytes[33], bytes[34], bytes[35], bytes[36], bytes[37], bytes[38], bytes[39]} == frame.container_time,
           {label, ": container time"});
 
-    // Walk the records and find the defect, checked in this order:
-    // version, record bytes against the frame, a record past the record bytes, DLC, count
+    // Walk the records and find the first defect, in check order (version, record bytes against
+    // the frame, a record past the record bytes, DLC, count)
     walked = 0;
     offset = 40;
     truncated = 1'b0;
