@@ -106,7 +106,7 @@ module tb;
     end
   endfunction
 
-  // Table facts from the specification
+  // Table facts
   function automatic int table_size(input int table_id);
     case (table_id)
       0: return 2048;
@@ -569,7 +569,7 @@ module tb;
     table_requests = 0;
   endtask
 
-  // Monitor: every APB completion, the commit sequence and the interrupt line
+  // Monitor APB completions, commits and the interrupt line
   always @(posedge clk) begin
     logic [18:0] irq_set;
     logic [18:0] irq_clear;
