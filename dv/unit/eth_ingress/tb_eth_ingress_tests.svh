@@ -13,7 +13,7 @@
   int expected_frer_requests;
   int frames_sent;
 
-  // Hash of the specification, one key bit per step from bit 63
+  // Lookup hash, one key bit per step from bit 63
   function automatic bit [31:0] crc_step(input bit [31:0] crc, input bit [63:0] key, input bit [31:0] poly);
     for (int bit_index = 63; bit_index >= 0; bit_index--) begin
       bit feedback;
@@ -863,7 +863,7 @@
     check_all();
   endtask
 
-  // One meter charged by both contexts at full rate: the counts do not depend on the order
+  // Charge one meter from both contexts at full rate
   task automatic test_meter_shared();
     filter_entry_t entry;
     int red;
