@@ -192,7 +192,7 @@ package can_ingress_tb_pkg;
     end
   endfunction
 
-  // Rule tables and token buckets, as the specification describes them
+  // Rule tables and token buckets
   class ingress_model;
     bit exact_valid[EXACT_ENTRIES];
     bit [32:0] exact_key[EXACT_ENTRIES];
@@ -406,7 +406,7 @@ package can_ingress_tb_pkg;
     beat_s paced_beats[NUM_CAN][$];
     int paced_sizes[NUM_CAN][$];
 
-    // Intake protocol as the specification gives it
+    // Intake protocol
     int in_mode[NUM_CAN];
     frame_s in_frame[NUM_CAN];
     int in_words[NUM_CAN];
@@ -980,7 +980,7 @@ package can_ingress_tb_pkg;
       staged.push_back('{table_id: table_id, index: index, entry: entry});
     endfunction
 
-    // Staged writes applied inside a commit pause; the model takes them when the pause is asked for
+    // Apply staged writes inside a commit pause, in the model when the pause is asked for
     task commit(int hold_clocks = 0);
       int clocks;
       bit [127:0] rdata;

@@ -768,7 +768,7 @@
       begin
         for (int round = 0; round < 40; round++) begin
           b.table_check($urandom_range(3), $urandom_range(5));
-          // Rewrite a default with its own content outside a commit: it waits for the rule stages to empty
+          // Rewrite a default with its own content outside a commit
           if (round % 4 == 0) begin
             int channel;
             channel = $urandom_range(5);

@@ -10,7 +10,7 @@ module tb;
   localparam int LANE_BE = 1;
   localparam int RESET_CLOCKS = 5;
 
-  // Worst-case intake time outside a commit pause, as the specification states it
+  // Worst-case intake time outside a commit pause
   localparam int INTAKE_BOUND_CLOCKS = 501;
   localparam int BUFFER_ALLOC_LATENCY = 6;
 
