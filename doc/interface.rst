@@ -226,49 +226,6 @@ is ignored and counted. The block raises ``can_tx_abort_request`` when a
 frame with a lower ID becomes eligible while another frame sits in the
 controller, and holds it high until the status of that frame returns.
 
-Reset and the init sweep
-------------------------
-
-``rst_n`` resets every control register of the block. RAM contents are not
-reset. After ``rst_n`` rises the block runs an init sweep of at most 2,112
-clocks that builds the free cell list and clears every table's valid bits
-and every counter. The global ``STATUS`` register shows its end. The
-block has one clock domain, so the reset of a clock domain is the reset of
-the whole block.
-
-.. list-table:: Ports during reset and the init sweep
-   :header-rows: 1
-
-   * - Interface
-     - In reset and during the sweep
-     - After the sweep
-   * - CAN receive
-     - ``can_rx_ready`` low
-     - Beats are discarded up to the next header beat
-   * - CAN transmit
-     - ``can_tx_valid`` and ``can_tx_abort_request`` low
-     - A status with a tag of a frame handed over before reset is ignored
-       and counted
-   * - Ethernet receive
-     - ``tready`` low
-     - Data is discarded up to and including the first ``tlast``, and
-       ``tready`` then stays high
-   * - Ethernet transmit
-     - ``tvalid`` low, ``eth_hold_request`` low
-     - Frames start at their schedule
-   * - Host stream in
-     - ``tready`` low
-     - Data is discarded up to and including the first ``tlast``
-   * - Host stream out
-     - ``tvalid`` low
-     - Normal
-   * - APB
-     - ``pready`` low
-     - An access in the first clock after the sweep completes normally
-   * - ``irq``, ``pulse_out``
-     - Low
-     - Normal
-
 Container format
 ----------------
 
@@ -656,6 +613,49 @@ whole block are these:
   is refused.
 - The order in which two producers' packets reach one sink is free, except
   that a scheduled packet is never kept waiting by a best-effort one.
+
+Reset and the init sweep
+------------------------
+
+``rst_n`` resets every control register of the block. RAM contents are not
+reset. After ``rst_n`` rises the block runs an init sweep of at most 2,112
+clocks that builds the free cell list and clears every table's valid bits
+and every counter. The global ``STATUS`` register shows its end. The
+block has one clock domain, so the reset of a clock domain is the reset of
+the whole block.
+
+.. list-table:: Ports during reset and the init sweep
+   :header-rows: 1
+
+   * - Interface
+     - In reset and during the sweep
+     - After the sweep
+   * - CAN receive
+     - ``can_rx_ready`` low
+     - Beats are discarded up to the next header beat
+   * - CAN transmit
+     - ``can_tx_valid`` and ``can_tx_abort_request`` low
+     - A status with a tag of a frame handed over before reset is ignored
+       and counted
+   * - Ethernet receive
+     - ``tready`` low
+     - Data is discarded up to and including the first ``tlast``, and
+       ``tready`` then stays high
+   * - Ethernet transmit
+     - ``tvalid`` low, ``eth_hold_request`` low
+     - Frames start at their schedule
+   * - Host stream in
+     - ``tready`` low
+     - Data is discarded up to and including the first ``tlast``
+   * - Host stream out
+     - ``tvalid`` low
+     - Normal
+   * - APB
+     - ``pready`` low
+     - An access in the first clock after the sweep completes normally
+   * - ``irq``, ``pulse_out``
+     - Low
+     - Normal
 
 Unit chapters
 -------------
