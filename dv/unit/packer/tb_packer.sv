@@ -7,7 +7,7 @@ module tb;
   localparam int unsigned MAX_CELLS_PER_FRAME = 48;
   localparam longint WATCHDOG_CLOCKS = 3_000_000;
 
-  // Stream table fields as the specification places them
+  // Stream table fields
   typedef struct {
     logic [47:0] destination;
     logic [11:0] vid;
@@ -257,7 +257,7 @@ module tb;
       buffer.link_read_ready <= 1'b0;
       buffer.link_resp_valid <= 1'b0;
     end else begin
-      // Allocation: answered in order after a few clocks
+      // Answer allocations in order
       if (buffer.alloc_valid && buffer.alloc_ready) begin
         alloc_resp_t response;
         longint last_due;
@@ -311,7 +311,7 @@ module tb;
       end
       buffer.write_ready <= !chance(write_stall_pct);
 
-      // Reads: answered in order
+      // Answer reads in order
       if (buffer.read_valid && buffer.read_ready) begin
         read_resp_t response;
         longint last_due;
@@ -547,7 +547,7 @@ module tb;
     quanta[channel] = value;
   endtask
 
-  // CAN ingress: records into the packer sink
+  // Send CAN records into the packer sink
 
   flit_t       in_flits [$];
   int          in_record_ids [$];
@@ -640,7 +640,8 @@ module tb;
     return $urandom % 16;
   endfunction
 
-  // Calendar model: slot i of cycle n fires when time plus lead reaches start(n) + offset(i)
+  // Calendar model
+  // Slot i of cycle n fires when time plus lead reaches start(n) + offset(i).
 
   bit          model_running [NUM_PORTS];
   longint      model_start [NUM_PORTS];
@@ -689,7 +690,7 @@ module tb;
         longint shifted;
         int guard;
         shifted = linear + timer_lead[port];
-        // A change the timer took before the counter swapped to it: swap with a restart, else
+        // Swap with a restart to a change that the timer took before the counter swapped, or
         // keep it pending until the counter reaches the base time
         if (model_armed_before[port] && !timer_armed[port] && !model_swapped[port] && timer_running[port]) begin
           model_pending[port] = 1;
@@ -978,7 +979,7 @@ module tb;
     records_taken += count;
   endfunction
 
-  // Watch the sequence port: a new request marks the slot's snapshot
+  // Mark the slot's snapshot at each new sequence request
   always @(posedge clk) begin
     if (!rst_n) begin
       frer_valid_previous <= 0;
@@ -1014,7 +1015,7 @@ module tb;
     previous_monotonic = monotonic;
   end
 
-  // Fabric sink on the output: collect, check and free every container copy
+  // Collect, check and free every container copy
 
   int          out_cells [$];
   desc_eth_egress_t out_desc;
@@ -1242,7 +1243,7 @@ module tb;
     model_start_port(port, linear + lead);
   endtask
 
-  // Timer out of reset: not running, with its reset cycle
+  // Idle the timer model as it comes out of reset
   task automatic idle_timer(int port, int unsigned lead);
     timer_cycle[port] = 1_000_000;
     timer_base[port] = 0;

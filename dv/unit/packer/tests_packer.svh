@@ -1,4 +1,4 @@
-// Packer unit tests, included in the testbench module
+// Packer unit tests
 
   // Load a calendar into the admin bank and bring it in at base
   // A port whose timer is not running yet gets its first change while running is low, as the

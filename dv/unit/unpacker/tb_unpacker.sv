@@ -265,7 +265,7 @@ module tb;
     return (index < container.length) ? int'(container.bytes[index]) & 255 : 0;
   endfunction
 
-  // Expected verdict, walking the records as the chapter orders the checks
+  // Walk the records for the expected verdict, checks in order
   function automatic drop_reason_e judge(container_t container);
     int frame = container.length;
     int bytes_field = (byte_at(container, 28) << 8) | byte_at(container, 29);
@@ -350,7 +350,7 @@ module tb;
     to_send.push_back(container);
   endtask
 
-  // Launch difference from the time a first pass sampled, as the chapter defines it
+  // Launch difference from the time sampled by the first pass
   function automatic longint launch_difference(int number, longint unsigned linear);
     return longint'(container_time_of[number] + 64'(latency_of[number]) - linear);
   endfunction
@@ -512,7 +512,8 @@ module tb;
     end
   end
 
-  // Time base model: both counts advance alike and only the linear time steps
+  // Time base model
+  // Both counts advance alike, and only the linear time steps.
   always @(posedge clk) begin
     bit apply_step;
     longint offset;
