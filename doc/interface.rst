@@ -204,8 +204,8 @@ receive, ``tuser`` on the last beat marks a frame that the MAC found bad
 sequence.
 
 On transmit, a frame is driven without gaps once its first beat is
-accepted, as long as ``tready`` stays high. The preemptable interface can be paused
-between beats by the MAC merge sublayer holding ``tready`` low.
+accepted, as long as ``tready`` stays high. The preemptable interface can be
+paused between beats by the MAC merge sublayer holding ``tready`` low.
 
 CAN handover
 ~~~~~~~~~~~~

@@ -210,8 +210,8 @@ A passing frame counts ``STAT_FRAMES_IN`` and becomes one CAN record in the
 layout given under Container format. Byte 0 holds the record length, byte 1
 the source channel, IDE, FDF, BRS and ESI, byte 2 the DLC, bytes 4 to 7 the
 ID and bytes 8 to 11 ``can_rx_timestamp``, both big-endian. The data bytes
-and zero padding to the record length follow. Record byte ``k`` sits in cell ``k / 32`` at
-bits ``[8(k mod 32)+7 : 8(k mod 32)]``. Bytes of the last cell past the
+and zero padding to the record length follow. Record byte ``k`` sits in cell
+``k / 32`` at bits ``[8(k mod 32)+7 : 8(k mod 32)]``. Bytes of the last cell past the
 record are zero. A record of up to 32 bytes takes one cell, up to 64 bytes
 two cells and up to 76 bytes three cells.
 

@@ -226,8 +226,8 @@ Buffering
 
 A frame is written into cells of 32 bytes as it arrives, and cell ``n``
 holds frame bytes ``32n`` to ``32n+31`` in the byte order given under
-Streams and byte order. Bytes of the last cell past the frame end are zero. The cells
-are charged to account ``stream`` when the frame hit a stream whose
+Streams and byte order. Bytes of the last cell past the frame end are zero.
+The cells are charged to account ``stream`` when the frame hit a stream whose
 ``CONTAINER`` is set, and to account 257 (port to host) otherwise. A frame
 holds at most 48 cells (1,536 bytes).
 

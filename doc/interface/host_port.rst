@@ -69,8 +69,7 @@ byte order of the block's streams (byte ``k`` of the frame in beat
 ``1 + k / 4`` at ``tdata[8j+7:8j]``, ``j = k mod 4``). ``tkeep`` is read only
 on the ``tlast`` beat. Every other beat carries four bytes, and the block
 drives ``tkeep`` 0xF on every beat it sends except the last beat of a
-received frame. Header fields are
-given as bit ranges of ``tdata``.
+received frame. Header fields are given as bit ranges of ``tdata``.
 
 .. list-table:: Message types
    :header-rows: 1
@@ -202,8 +201,8 @@ Host ingress
 ``host_in_tready`` is high while the unit can take a beat, and the unit takes
 one beat per clock for as long as the buffer and the fabric keep up. It goes
 low only for back-pressure, which is while the cells of earlier frames wait
-for their allocation or write, while four stored frames wait to be sent, or while a
-port's 64-entry cell list is full. The host is never dropped for a full
+for their allocation or write, while four stored frames wait to be sent, or
+while a port's 64-entry cell list is full. The host is never dropped for a full
 queue.
 
 The header is checked on beat 0, the length and the error flag at the
