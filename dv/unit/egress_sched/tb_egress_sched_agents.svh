@@ -57,7 +57,7 @@
     free_pool.shuffle();
   endtask
 
-  // Frame requests from the tests, built by one process so that the building code is not repeated at every call
+  // Frame requests from the tests
   typedef struct {
     int id;
     int tc;
@@ -146,7 +146,7 @@
     lane_queue[frame.lane].push_back(frame.id);
   endfunction
 
-  // Fabric source: one packet at a time per lane, random gaps
+  // Fabric source, one packet at a time per lane
   int source_gap_percent;
   int lane_flit[2];
 
@@ -206,7 +206,7 @@
     end
   end
 
-  // Buffer manager: reads answered in order after a random latency, frees checked
+  // Buffer manager model
   int read_ready_percent;
   int free_ready_percent;
   int read_latency;
@@ -231,7 +231,7 @@
         if (!cell_owned[buffer.read_handle]) begin
           fail($sformatf("read of cell %0d, which the unit does not own", buffer.read_handle));
         end
-        // Fixed latency of the buffer manager: the answer comes in the third clock after the handshake
+        // Answer in the third clock after the handshake
         response.due = cycle_number + longint'(read_latency);
         response.data = cell_data[buffer.read_handle];
         responses.push_back(response);
@@ -271,7 +271,7 @@
   assign buffer.link_resp_valid = 1'b0;
   assign buffer.link_resp_next = '0;
 
-  // MAC models: tready pattern per interface, frames collected and checked
+  // MAC models
   int mac_mode[2];
   int pace_count[2];
   logic [7:0] rx_bytes[2][$];
@@ -570,7 +570,7 @@
     return total;
   endfunction
 
-  // Register port: one agent process serves every request, which keeps the test code small
+  // Register port agent
   longint csr_accept_time;
   longint csr_accept_cycle;
   bit csr_pending;
@@ -703,7 +703,7 @@
     end
   endtask
 
-  // Class configuration through a commit: pause, write, release
+  // Write class configuration inside a commit
   task automatic set_class(input int tc, input bit express, input bit strict, input int max_length, input int quantum);
     logic [127:0] entry;
     tables.pause_request = 1'b1;

@@ -1,6 +1,6 @@
 // Schedule model and time base
 
-  // Time base: a fixed increment per clock and steps on request
+  // Time base model
   longint model_now;
   longint pending_step;
   bit step_request;
@@ -185,7 +185,7 @@
     return longest;
   endfunction
 
-  // A frame of the class whose wire time is over this is dropped at the head; -1 when none is
+  // Head-drop wire time limit per class, or -1 when no frame is dropped
   longint era_window_cache[int][8];
 
   function automatic longint window_limit_at(longint t, int tc);
@@ -259,7 +259,7 @@
     return probe;
   endfunction
 
-  // Expected hold request at time t: the latest event already due, else the level of the entry in force
+  // Expected hold request at time t, from the latest event due or else the entry in force
   bit model_hold_level;
   position_t model_position;
 

@@ -629,7 +629,7 @@
     final_checks();
   endtask
 
-  // Oversize frames: dropped at entry, and at the head once the class maximum falls
+  // Drop oversize frames at entry, and at the head once the class maximum falls
   task automatic test_oversize();
     gate_entry_t entries[$];
     mac_mode[0] = 0;
@@ -1002,7 +1002,7 @@
     final_checks();
   endtask
 
-  // Long read stalls: every check but the gap-free rule still holds
+  // Long read stalls, with every check but the gap-free rule
   task automatic test_read_stall();
     read_stall_max = 12;
     read_ready_percent = 50;
