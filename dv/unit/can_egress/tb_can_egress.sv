@@ -7,8 +7,9 @@ module tb;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int TIME_PER_CLOCK = 3;
   localparam longint CROWD_CLOCKS = 3000;
+
   // The shared intake holds a frame while its channel's pipeline serves earlier frames, four clocks
-  // each, so a frame can reach its queue well after the seven clocks of an idle intake
+  // each, so a frame can reach its queue well after the seven clocks of an idle intake.
   localparam longint INTAKE_CLOCKS = 32;
 
   typedef struct {
@@ -126,7 +127,7 @@ module tb;
   int status_delay_max;
   bit controller_hold;
 
-  // Time base: the free-running count and a linear view that steps
+  // Time base with a free-running count and a stepping linear view
   time_t now;
   time_t linear;
   time_t now_history[4];
@@ -230,7 +231,8 @@ module tb;
   endfunction
 
   // Apply the same-key launch rule when the tail is accepted
-  // The model keeps the launch as a lower bound: the backlog's hash rule can only delay a frame.
+  // The model keeps the launch as a lower bound, because the backlog's hash rule can only delay a
+  // frame.
   function automatic void frame_arrived(input int serial);
     time_t previous;
     bit found;
@@ -341,7 +343,7 @@ module tb;
     end
   end
 
-  // Buffer manager model: reads answered after three clocks, frees checked
+  // Buffer manager model
   logic [2:0] read_pipe_valid;
   cell_t read_pipe_handle[3];
   always @(posedge clk) begin
@@ -370,7 +372,7 @@ module tb;
   assign buffer.alloc_resp_handle = '0;
   assign buffer.write_ready = 1'b0;
 
-  // Link RAM model: one access per clock, writes visible to later reads, reads answered after three clocks
+  // Link RAM model
   int link_stall_percent;
   logic link_write_open;
   logic link_read_open;

@@ -126,7 +126,7 @@
     final_checks(1);
   endtask
 
-  // Reset in mid-traffic; old statuses after reset are stale; a register access in the first clock
+  // Reset in mid-traffic, then check stale statuses and a register access in the first clock
   task automatic test_stale_after_reset();
     logic [31:0] rdata;
     bit error;
@@ -231,8 +231,9 @@
     final_checks(1);
   endtask
 
-  // Predict the order of a burst of one channel: ID order among the 32 queued entries, backlog frames
-  // entering in arrival order, each refill landing after the pick that follows its free entry
+  // Predict the order of a burst of one channel
+  // ID order holds among the 32 queued entries only. Backlog frames enter in arrival order, and each
+  // refill lands after the pick that follows its free entry.
   task automatic check_burst_order(input int channel, input int first, input int count);
     int queue[$];
     int backlog[$];
@@ -286,7 +287,7 @@
     final_checks(1);
   endtask
 
-  // The same burst with the controller aborting some frames; each is sent once and no status is stale
+  // Repeat the burst with aborts, each frame sent once and no status stale
   task automatic test_burst_123_abort();
     time_t launch;
     tx_stall_percent = 20;
