@@ -1351,7 +1351,7 @@ module tb;
     host.read(16'hE000, data, slverr);
     check(slverr, "an unmapped window returned no pslverr");
 
-    $display("host_apb: table stage, commit and read back with the registers chapter's addresses");
+    $display("host_apb: table stage, commit and read back at the table register addresses");
     host.wait_init_done(ok);
     check(ok, "init done not seen");
     foreach (entries[i]) begin
