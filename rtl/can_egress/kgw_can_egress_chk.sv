@@ -154,8 +154,8 @@ module kgw_can_egress_chk
     // Frames of one key are offered in queue order, and only the last of a key is given back
     logic [QUEUE_DEPTH-1:0][KEY_W-1:0] keys;
     logic [QUEUE_DEPTH-1:0] eligible;
-    logic [QUEUE_DEPTH-1:0] earlier_same_key;
-    logic [QUEUE_DEPTH-1:0] later_same_key;
+    logic chosen_has_earlier;
+    logic giveback_has_later;
     logic [KEY_W-1:0] lowest_key;
     logic [KEY_W-1:0] offered_key;
 
@@ -169,13 +169,26 @@ module kgw_can_egress_chk
           lowest_key = keys[i];
         end
       end
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        earlier_same_key[i] = 1'b0;
-        later_same_key[i] = 1'b0;
+
+      // Compare keys only in a clock that chooses or gives back, because a full compare of every pair
+      // in every clock took a tenth of the top-level simulation time.
+      chosen_has_earlier = 1'b0;
+      if (choose[c]) begin
         for (int j = 0; j < QUEUE_DEPTH; j++) begin
-          if (queue_entries[c][j].valid && !queue_entries[c][j].retired && keys[j] == keys[i]) begin
-            earlier_same_key[i] |= j < i;
-            later_same_key[i] |= j > i;
+          if (queue_entries[c][j].valid && !queue_entries[c][j].retired && j < int'(choose_index[c])
+              && keys[j] == keys[choose_index[c]]) begin
+            chosen_has_earlier = 1'b1;
+          end
+        end
+      end
+      giveback_has_later = 1'b0;
+      if (giveback[c]) begin
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          for (int j = i + 1; j < QUEUE_DEPTH; j++) begin
+            if (giveback_onehot[c][i] && queue_entries[c][j].valid && !queue_entries[c][j].retired
+                && keys[j] == keys[i]) begin
+              giveback_has_later = 1'b1;
+            end
           end
         end
       end
@@ -183,10 +196,10 @@ module kgw_can_egress_chk
     end
 
     a_same_key_order: assert property (@(posedge clk) disable iff (!rst_n)
-      choose[c] |-> !earlier_same_key[choose_index[c]])
+      choose[c] |-> !chosen_has_earlier)
     else $error("channel %0d offers entry %0d ahead of an earlier frame of its key", c, choose_index[c]);
     a_giveback_last: assert property (@(posedge clk) disable iff (!rst_n)
-      giveback[c] |-> (giveback_onehot[c] & later_same_key) == '0)
+      giveback[c] |-> !giveback_has_later)
     else $error("channel %0d gives back an entry with a later frame of its key queued", c);
 
     // A due entry is offered in the first clock the controller is idle, lowest key first

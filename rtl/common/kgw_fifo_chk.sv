@@ -39,31 +39,46 @@ module kgw_fifo_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) count <= FULL);
   end
 
+  // Keep the previous clock
+  // The checks below compare with these registers rather than with $past, because a sequence held
+  // over a clock in each of about a hundred FIFOs cost a tenth of the top-level simulation time.
+  // Each flag is cleared in reset, so that no check starts in a clock of reset.
+  logic               running_q;
+  logic               push_q;
+  logic               pop_q;
+  logic               held_q;
+  logic [COUNT_W-1:0] count_q;
+  logic [  WIDTH-1:0] out_data_q;
+  logic               head_moved;
+
+  always_ff @(posedge clk) begin
+    running_q  <= rst_n;
+    push_q     <= rst_n && push;
+    pop_q      <= rst_n && pop;
+    held_q     <= rst_n && out_valid && !out_ready;
+    count_q    <= count;
+    out_data_q <= out_data;
+  end
+
+  assign head_moved = held_q && !(out_valid && out_data === out_data_q);
+
   // Count follows the transfers
   a_count_up :
-  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |=> count == $past(
-      count
-  ) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) push_q && !pop_q |-> count == count_q + 1'b1);
   a_count_down :
-  assert property (@(posedge clk) disable iff (!rst_n) pop && !push |=> count == $past(
-      count
-  ) - 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_q && !push_q |-> count == count_q - 1'b1);
   a_count_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) push == pop |=> count == $past(count));
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && push_q == pop_q |-> count == count_q);
 
   // Flags agree with the count once out of reset
   a_ready_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> in_ready == (count != FULL));
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> in_ready == (count != FULL));
   a_valid_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> out_valid == (count != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> out_valid == (count != '0));
 
   // Head word holds while stalled
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !head_moved);
 
 endmodule
 
