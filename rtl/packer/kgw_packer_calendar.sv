@@ -84,6 +84,8 @@ module kgw_packer_calendar
   logic [HALF_W:0]     offset_high_carried;
   logic [HALF_W:0]     offset_high;
   logic [LINEAR_W-1:0] cycle_start;
+  logic [HALF_W:0]     start_less_lead;
+  logic                start_reached;
   logic [HALF_W-1:0]   snapshot_high_down;
   logic [HALF_W-1:0]   snapshot_high_up;
   logic [HALF_W-1:0]   cycle_high_up;
@@ -166,6 +168,25 @@ module kgw_packer_calendar
     lead_held <= packing_lead;
     shifted_time <= {shifted_low[HALF_W] ? linear_held_up : linear_held[LINEAR_W-1:HALF_W],
                      shifted_low[HALF_W-1:0]};
+  end
+
+  // Compare the next shifted time with the cycle start a clock ahead
+  // linear_held + lead >= cycle_start is tested as linear_held >= cycle_start - lead, with the
+  // low half of the difference registered from packing_lead, which lead_held follows a clock
+  // later. The flag is exact when cycle_start has held for the two clocks before its use, as it
+  // has in CAL_NEXT_CYCLE, which is entered only through CAL_FETCH and CAL_ADVANCE. It differs
+  // from the 64-bit compare only if linear_ns + packing_lead passes 2^64.
+  always_ff @(posedge clk) begin
+    start_less_lead <= {1'b0, cycle_start[HALF_W-1:0]} - {1'b0, packing_lead};
+    if (start_less_lead[HALF_W]) begin
+      start_reached <= (linear_held[LINEAR_W-1:HALF_W] >= cycle_start[LINEAR_W-1:HALF_W])
+                       || ((linear_held_up == cycle_start[LINEAR_W-1:HALF_W])
+                           && (linear_held[HALF_W-1:0] >= start_less_lead[HALF_W-1:0]));
+    end else begin
+      start_reached <= (linear_held[LINEAR_W-1:HALF_W] > cycle_start[LINEAR_W-1:HALF_W])
+                       || ((linear_held[LINEAR_W-1:HALF_W] == cycle_start[LINEAR_W-1:HALF_W])
+                           && (linear_held[HALF_W-1:0] >= start_less_lead[HALF_W-1:0]));
+    end
   end
 
   // Treat a change as armed until this counter has swapped to it
@@ -388,7 +409,7 @@ module kgw_packer_calendar
           CAL_NEXT_CYCLE: begin
             if (swap_armed && next_start_at_swap) begin
               state <= CAL_SWAP_WAIT;
-            end else if (shifted_time >= cycle_start) begin
+            end else if (start_reached) begin
               slot_index <= '0;
               state <= CAL_FETCH;
             end
@@ -501,8 +522,7 @@ module kgw_packer_calendar
       end
 
       CAL_NEXT_CYCLE: begin
-        if (!(swap_armed && next_start_at_swap)
-            && shifted_time >= cycle_start) begin
+        if (!(swap_armed && next_start_at_swap) && start_reached) begin
           cycle_start <= next_start;
         end
       end
