@@ -118,6 +118,7 @@ module kgw_egress_sched_gate_list
   gate_op_e decoded_op;
   logic decoded_wraps;
   logic decoded_cut;
+  logic decoded_reaches_swap;
   logic decoded_empty;
 
   time_t raw_end;
@@ -132,6 +133,8 @@ module kgw_egress_sched_gate_list
   time_t oper_wrap_cycle_end;
   time_t cut_cycle_end;
   time_t swap_time_held;
+  time_t start_less_swap;
+  time_t raw_less_swap;
   time_t overshoot;
   logic reaches_cycle_end;
   time_t clipped_end;
@@ -227,9 +230,11 @@ module kgw_egress_sched_gate_list
     oper_wrap_cycle_end <= scan_cycle_end + oper_cycle_time;
     cut_cycle_end <= swap_time + admin_cycle_time;
     swap_time_held <= swap_time;
+    start_less_swap <= scan_start - swap_time;
   end
 
   assign raw_end = scan_start + interval;
+  assign raw_less_swap = interval + start_less_swap;
   assign overshoot = interval - remaining;
   assign reaches_cycle_end = ({1'b0, scan_index} == entry_count[scan_bank] - 9'd1) || !overshoot[TIME_W-1];
   assign clipped_end = reaches_cycle_end ? scan_cycle_end : raw_end;
@@ -247,13 +252,17 @@ module kgw_egress_sched_gate_list
         decoded_event <= scan_admin_held ? admin_hold_event : oper_hold_event;
       end
       decoded_empty <= reaches_cycle_end ? (remaining == '0) : (interval == '0);
+      decoded_reaches_swap <= reaches_cycle_end ? time_reached(scan_cycle_end, swap_time_held)
+                                                : !raw_less_swap[TIME_W-1];
     end
   end
 
-  // Cut at the adjusted base time in the push stage, one compare after the RAM
-  // The held swap time is current while swap_near is high, which rises clocks after the
-  // timer writes the adjusted base time.
-  assign decoded_cut = swap_near && !scan_crossed && time_reached(decoded_end, swap_time_held);
+  // Cut at the adjusted base time in the push stage
+  // The compare of the decoded end with the swap time is made in the decode stage, the raw end
+  // as the interval plus the scan start less the swap time, registered at the read. swap_near
+  // rises at least three clocks after the timer writes the adjusted base time, so the swap time
+  // read a clock before the decode equals the one held at the push whenever the cut is taken.
+  assign decoded_cut = swap_near && !scan_crossed && decoded_reaches_swap;
 
   // Entry to push, with its successor
   always_comb begin
