@@ -52,10 +52,11 @@ module kgw_egress_sched_window
   logic [NUM_TC-1:0] gates;
   logic last_entry;
   logic covers;
-  logic [31:0] interval_delta;
-  logic [31:0] remaining_delta;
   logic [31:0] effective;
   logic [31:0] delta;
+  logic [31:0] interval_delta;
+  logic [31:0] remaining_delta;
+  logic effective_nonzero;
   logic reaches_end;
 
   logic next_ready;
@@ -67,8 +68,8 @@ module kgw_egress_sched_window
   assign read_addr = {walk_bank, index};
 
   // Length of the entry as it runs, clipped or stretched to the cycle end
-  assign reaches_end = last_entry || covers;
-  assign effective = reaches_end ? remaining : interval;
+  assign last_entry = {1'b0, index} == walk_count - 9'd1;
+  assign covers = read_data[31:0] >= remaining;
   assign delta = reaches_end ? remaining_delta : interval_delta;
 
   always_ff @(posedge clk) begin
@@ -95,7 +96,7 @@ module kgw_egress_sched_window
 
         // Stop once seven entries past the first cycle end have been counted
         WALK_ADD: begin
-          if (wrapped && effective != '0 && extra == 3'(RUN_DEPTH - 2)) begin
+          if (wrapped && effective_nonzero && extra == 3'(RUN_DEPTH - 2)) begin
             state <= WALK_LAST;
           end else begin
             state <= WALK_READ;
@@ -115,14 +116,22 @@ module kgw_egress_sched_window
   end
 
   // Decode the entry in the clock after its read
+  // Pick the run length here and register the end flag, so the adds in WALK_ADD start from
+  // registers. The change of the sum is subtracted for both lengths and picked after the register.
   always_ff @(posedge clk) begin
     if (state == WALK_DATA) begin
       interval <= read_data[31:0];
       gates <= read_data[39:32];
-      last_entry <= {1'b0, index} == walk_count - 9'd1;
-      covers <= read_data[31:0] >= remaining;
       interval_delta <= read_data[31:0] - lengths[RUN_DEPTH-1];
       remaining_delta <= remaining - lengths[RUN_DEPTH-1];
+      reaches_end <= last_entry || covers;
+      if (last_entry || covers) begin
+        effective <= remaining;
+        effective_nonzero <= remaining != '0;
+      end else begin
+        effective <= read_data[31:0];
+        effective_nonzero <= read_data[31:0] != '0;
+      end
     end
   end
 
@@ -141,7 +150,7 @@ module kgw_egress_sched_window
       longest <= '0;
     end else begin
       if (state == WALK_ADD) begin
-        if (effective != '0) begin
+        if (effective_nonzero) begin
           lengths <= {lengths[RUN_DEPTH-2:0], effective};
           for (int tc = 0; tc < NUM_TC; tc++) begin
             if (!gates[tc]) begin
