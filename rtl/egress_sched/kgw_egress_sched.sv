@@ -133,6 +133,7 @@ module kgw_egress_sched
   frame_desc_t [NUM_TC-1:0] staged_desc;
   logic [NUM_TC-1:0][CELL_BITS-1:0] staged_cell;
   cell_t [NUM_TC-1:0] staged_next;
+  logic [NUM_TC-1:0][7:0] staged_cells;
   logic [NUM_TC-1:0][31:0] wire_time;
 
   // Selection and engines
@@ -418,6 +419,7 @@ module kgw_egress_sched
     .staged_desc(staged_desc),
     .staged_cell(staged_cell),
     .staged_next(staged_next),
+    .staged_cells(staged_cells),
     .wire_time(wire_time)
   );
 
@@ -465,6 +467,7 @@ module kgw_egress_sched
     .start_desc(staged_desc[chosen_tc]),
     .start_cell(staged_cell[chosen_tc]),
     .start_next(staged_next[chosen_tc]),
+    .start_cells(staged_cells[chosen_tc]),
     .start_read_granted(read_req_grant[0] && start_express),
     .busy(express_busy),
     .link_valid(link_req_valid[LINK_EXPRESS]),
@@ -497,6 +500,7 @@ module kgw_egress_sched
     .start_desc(staged_desc[chosen_tc]),
     .start_cell(staged_cell[chosen_tc]),
     .start_next(staged_next[chosen_tc]),
+    .start_cells(staged_cells[chosen_tc]),
     .start_read_granted(read_req_grant[1] && start_preempt),
     .busy(preempt_busy),
     .link_valid(link_req_valid[LINK_PREEMPT]),
@@ -540,7 +544,9 @@ module kgw_egress_sched
   );
 
   // The second cell's read goes out in the clock a frame is chosen, one clock ahead of the engine
-  assign start_second = frame_cells(staged_desc[chosen_tc].length) > 8'd1;
+  // The cell count of each staged frame is registered with its descriptor, so only the select of
+  // the chosen class lies behind the pick.
+  assign start_second = staged_cells[chosen_tc] > 8'd1;
   assign read_req_valid[0] = express_read_valid || (start_express && start_second);
   assign read_req_handle[0] = start_express ? staged_next[chosen_tc] : express_read_handle;
   assign read_req_valid[1] = preempt_read_valid || (start_preempt && start_second);

@@ -37,6 +37,7 @@ module kgw_egress_sched_stage
   output frame_desc_t [NUM_TC-1:0] staged_desc,
   output logic [NUM_TC-1:0][CELL_BITS-1:0] staged_cell,
   output cell_t [NUM_TC-1:0] staged_next,
+  output logic [NUM_TC-1:0][7:0] staged_cells,
   output logic [NUM_TC-1:0][31:0] wire_time
 );
 
@@ -68,7 +69,7 @@ module kgw_egress_sched_stage
 
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
-      needs_next[tc] = frame_cells(staged_desc[tc].length) > 8'd1;
+      needs_next[tc] = staged_cells[tc] > 8'd1;
       pop_want[tc] = !holds_desc[tc] && !pop_pending[tc] && queue_count[tc] != '0;
       read_want[tc] = holds_desc[tc] && !cell_loaded[tc] && !cell_requested[tc];
       link_want[tc] = holds_desc[tc] && needs_next[tc] && !next_loaded[tc] && !link_requested[tc];
@@ -179,6 +180,7 @@ module kgw_egress_sched_stage
   always_ff @(posedge clk) begin
     if (pop_done) begin
       staged_desc[pop_done_tc] <= pop_desc;
+      staged_cells[pop_done_tc] <= frame_cells(pop_desc.length);
     end
     if (cell_valid) begin
       staged_cell[cell_tc] <= cell_data;

@@ -9,6 +9,7 @@ module kgw_egress_sched_tx
 
   input logic start,
   input frame_desc_t start_desc,
+  input logic [7:0] start_cells,
   input logic [CELL_BITS-1:0] start_cell,
   input cell_t start_next,
   input logic start_read_granted,
@@ -194,7 +195,7 @@ module kgw_egress_sched_tx
     end else begin
       reads_in_flight <= reads_in_flight + 2'((read_valid || start) && read_grant) - 2'(cell_valid);
       if (start) begin
-        fetch_valid <= frame_cells(start_desc.length) > 8'd1;
+        fetch_valid <= start_cells > 8'd1;
         fetch_read_done <= start_read_granted;
         fetch_link_done <= 1'b0;
         fetch_link_requested <= 1'b0;
@@ -222,7 +223,7 @@ module kgw_egress_sched_tx
   always_ff @(posedge clk) begin
     if (start) begin
       fetch_handle <= start_next;
-      fetch_left <= frame_cells(start_desc.length) - 8'd1;
+      fetch_left <= start_cells - 8'd1;
     end else if (fetch_valid) begin
       if (link_resp_valid) begin
         fetch_following <= link_resp_next;
