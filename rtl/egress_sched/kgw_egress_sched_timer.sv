@@ -72,6 +72,9 @@ module kgw_egress_sched_timer
   logic [HALF_W:0] round_low;
   logic [LINEAR_W-1:0] arm_difference;
   logic [HALF_W:0] difference_low;
+  logic [HALF_W-1:0] difference_high;
+  logic [HALF_W-1:0] difference_high_up;
+  logic [HALF_W-1:0] difference_high_down;
   logic [HALF_W-1:0] difference_high_plain;
   logic [HALF_W-1:0] difference_high_borrowed;
   logic [31:0] arm_round_up;
@@ -181,8 +184,9 @@ module kgw_egress_sched_timer
       ARM_MARGIN: begin
         arm_high_up <= arm_target[LINEAR_W-1:HALF_W] + 1'b1;
         difference_low <= {1'b0, arm_target[HALF_W-1:0]} + {1'b0, ~admin_base_time[HALF_W-1:0]} + 1'b1;
-        difference_high_plain <= arm_target[LINEAR_W-1:HALF_W] - admin_base_time[LINEAR_W-1:HALF_W];
-        difference_high_borrowed <= arm_target[LINEAR_W-1:HALF_W] + ~admin_base_time[LINEAR_W-1:HALF_W];
+        difference_high <= target_high - admin_base_time[LINEAR_W-1:HALF_W];
+        difference_high_up <= target_high_up - admin_base_time[LINEAR_W-1:HALF_W];
+        difference_high_down <= target_high + ~admin_base_time[LINEAR_W-1:HALF_W];
         arm_round_up <= '0;
       end
       ARM_DIVIDE: begin
@@ -196,6 +200,11 @@ module kgw_egress_sched_timer
   end
 
   // Both upper halves of the difference are registered, so no carry crosses the middle
+  // The upper half of the target is taken as it was registered, with and without the carry of
+  // its lower half, and that carry picks after the register. target_low is not written in
+  // ARM_MARGIN or ARM_COMPARE.
+  assign difference_high_plain = target_low[HALF_W] ? difference_high_up : difference_high;
+  assign difference_high_borrowed = target_low[HALF_W] ? difference_high : difference_high_down;
   assign arm_difference = {difference_low[HALF_W] ? difference_high_plain : difference_high_borrowed,
                            difference_low[HALF_W-1:0]};
 
