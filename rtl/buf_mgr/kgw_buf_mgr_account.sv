@@ -143,7 +143,8 @@ module kgw_buf_mgr_account
   count_t s5_unused_old;
   count_t s5_unused_new;
   count_t s5_excess_new;
-  logic [SUM_W-1:0] s5_sum_without;
+  count_t s5_sum_new;
+  logic s5_sum_fits;
 
   // Retired slot, kept for forwarding
   alloc_word_t s6_a_new;
@@ -178,6 +179,7 @@ module kgw_buf_mgr_account
   count_t s4_sused;
   pool_t s4_headroom;
   pool_t s4_headroom_new;
+  logic [SUM_W-1:0] s4_sum_new;
 
   // Stage 5 values
   logic reserved_up;
@@ -191,7 +193,10 @@ module kgw_buf_mgr_account
   logic shared_dec;
   count_t rused_now;
   count_t sused_now;
-  count_t threshold;
+  logic [2:0] below_kept;
+  logic [2:0] below_taken;
+  logic [2:0] below_threshold_all;
+  logic below_threshold;
   logic is_alloc;
   logic can_grant;
   logic grant_reserved;
@@ -200,7 +205,6 @@ module kgw_buf_mgr_account
   logic refused;
   logic write_request;
   logic write_ok;
-  logic [SUM_W-1:0] sum_new;
   alloc_word_t alloc_latest;
   alloc_word_t alloc_new;
   free_word_t free_latest;
@@ -213,6 +217,10 @@ module kgw_buf_mgr_account
   pool_t free_shared_next;
   count_t threshold_kept;
   count_t threshold_taken;
+  count_t free_cells_kept;
+  count_t free_cells_taken;
+  count_t reserved_allocs_up;
+  count_t shared_allocs_up;
 
   // Account and cell state RAMs
   kgw_ram_1r1w #(
@@ -360,6 +368,9 @@ module kgw_buf_mgr_account
       s4_a.reservation + s4_free_counts.reserved_frees - s4_alloc_word.reserved_allocs
   ));
 
+  // Sum of the reservations with a table write applied
+  assign s4_sum_new = SUM_W'(reserved_sum) - SUM_W'(s4_alloc_word.reservation) + SUM_W'(s4_a.reservation);
+
   // The variants cover the slot one ahead, whose result is known only in stage 5
   always_ff @(posedge clk) begin
     s5_alloc_word  <= s4_alloc_word;
@@ -381,7 +392,8 @@ module kgw_buf_mgr_account
     s5_unused_old  <= s4_headroom[COUNT_W] ? '0 : s4_headroom[COUNT_W-1:0];
     s5_unused_new  <= s4_headroom_new[COUNT_W] ? '0 : s4_headroom_new[COUNT_W-1:0];
     s5_excess_new  <= s4_headroom_new[COUNT_W] ? count_t'(-s4_headroom_new) : '0;
-    s5_sum_without <= SUM_W'(reserved_sum) - SUM_W'(s4_alloc_word.reservation);
+    s5_sum_new <= s4_sum_new[COUNT_W-1:0];
+    s5_sum_fits <= s4_sum_new <= RESERVATION_LIMIT;
   end
 
   // Select the variant for the slot one ahead
@@ -401,30 +413,41 @@ module kgw_buf_mgr_account
   // Admission
   // The threshold of free_shared is registered a clock ahead for both outcomes of the last
   // grant, which keeps the shifter out of the grant-to-pool loop. A new alpha_shift therefore
-  // reaches admission one clock after it is written.
-  assign threshold = s6_grant_shared ? threshold_taken : threshold_kept;
+  // reaches admission one clock after it is written. Each usage variant is compared with both
+  // thresholds from registers, and the last grant and free only select the result.
+  always_comb begin
+    for (int index = 0; index < 3; index++) begin
+      below_kept[index] = s5_sused[index] < threshold_kept;
+      below_taken[index] = s5_sused[index] < threshold_taken;
+    end
+  end
+  assign below_threshold_all = s6_grant_shared ? below_taken : below_kept;
+  assign below_threshold = shared_up ? below_threshold_all[2]
+      : shared_down ? below_threshold_all[0] : below_threshold_all[1];
   assign is_alloc = s5_a_valid && (s5_a.op == OP_ALLOC);
   assign can_grant = is_alloc && s5_a.in_range && (free_cells != '0);
   assign grant_reserved = can_grant && below_reservation;
-  assign grant_shared = can_grant && !below_reservation && (sused_now < threshold);
+  assign grant_shared = can_grant && !below_reservation && below_threshold;
   assign granted = grant_reserved || grant_shared;
   assign refused = is_alloc && !granted;
 
   // Reservation change
   assign write_request = s5_a_valid && (s5_a.op == OP_WRITE);
-  assign sum_new = s5_sum_without + SUM_W'(s5_a.reservation);
-  assign write_ok = write_request && (sum_new <= RESERVATION_LIMIT);
+  assign write_ok = write_request && s5_sum_fits;
 
   // New allocation-side word
   assign alloc_latest = s5_match_aa ? s6_a_new : s5_alloc_word;
+
+  assign reserved_allocs_up = alloc_latest.reserved_allocs + 1'b1;
+  assign shared_allocs_up = alloc_latest.shared_allocs + 1'b1;
 
   always_comb begin
     alloc_new = alloc_latest;
     if (write_ok) begin
       alloc_new.reservation = s5_a.reservation;
     end
-    alloc_new.reserved_allocs = alloc_latest.reserved_allocs + count_t'(grant_reserved);
-    alloc_new.shared_allocs   = alloc_latest.shared_allocs + count_t'(grant_shared);
+    alloc_new.reserved_allocs = grant_reserved ? reserved_allocs_up : alloc_latest.reserved_allocs;
+    alloc_new.shared_allocs   = grant_shared ? shared_allocs_up : alloc_latest.shared_allocs;
   end
 
   // New free-side word: a reserved cell above the reservation goes back to the pool
@@ -458,6 +481,10 @@ module kgw_buf_mgr_account
     threshold_kept  <= pool_threshold(pool_kept, alpha_shift);
     threshold_taken <= pool_threshold(pool_taken, alpha_shift);
   end
+
+  // Free cells without and with this clock's grant
+  assign free_cells_kept = free_cells + count_t'(s5_f_valid);
+  assign free_cells_taken = free_cells + count_t'(s5_f_valid) - 1'b1;
 
   // RAM writes
   always_comb begin
@@ -500,10 +527,10 @@ module kgw_buf_mgr_account
       reserved_sum <= '0;
       refused_count <= '0;
     end else begin
-      free_cells  <= free_cells - count_t'(granted) + count_t'(s5_f_valid);
+      free_cells  <= granted ? free_cells_taken : free_cells_kept;
       free_shared <= free_shared_next;
       if (write_ok) begin
-        reserved_sum <= sum_new[COUNT_W-1:0];
+        reserved_sum <= s5_sum_new;
       end
 
       // Count a refusal one clock late to keep the adder off the decision path
