@@ -118,6 +118,9 @@ module kgw_can_ingress_policer
   logic s4_write;
   time_t s4_last_in;
   time_t s4_difference;
+  time_t [5:0] s4_sources;
+  time_t [5:0] s4_differences;
+  logic [5:0] s4_source_select;
   logic s4_ahead;
   time_t s4_last;
   time_t s4_elapsed;
@@ -134,13 +137,11 @@ module kgw_can_ingress_policer
   logic [TOKEN_W-1:0] s6_tokens_older;
 
   // Seventh stage
-  logic [TOKEN_W-1:0] s7_tokens_in;
-  logic [TOKEN_W-1:0] s7_sum;
-  logic [SUM_W-1:0] s7_over_cap;
-  logic [SUM_W-1:0] s7_after_cost;
-  logic s7_full;
+  logic s7_pass_last;
+  logic s7_pass_older;
   logic s7_pass;
-  logic [TOKEN_W-1:0] s7_capped;
+  logic [TOKEN_W-1:0] s7_tokens_last;
+  logic [TOKEN_W-1:0] s7_tokens_older_out;
   logic [TOKEN_W-1:0] s7_tokens_out;
 
   // Profile RAM, cleared by the sweep with profile 0 unlimited
@@ -247,17 +248,26 @@ module kgw_can_ingress_policer
   assign s4_write = s4_bucket_op && !(s4.op.kind == OP_FRAME && profile_rdata.unlimited);
 
   // Take the newest last-update time of this bucket still in flight
+  // The difference to the stamp is formed for every source and selected afterwards, to keep the
+  // one-hot select off the subtraction.
   always_comb begin
-    s4_last_in = (s4_last_hit == '0) ? bucket_rdata.last : '0;
-    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[0]}} & s5_last);
-    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[1]}} & s6_last);
-    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[2]}} & s7_last);
-    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[3]}} & s8_update.value.last);
-    s4_last_in = s4_last_in | ({TIME_W{s4_last_hit[4]}} & history[1].value.last);
+    s4_sources[0] = bucket_rdata.last;
+    s4_sources[1] = s5_last;
+    s4_sources[2] = s6_last;
+    s4_sources[3] = s7_last;
+    s4_sources[4] = s8_update.value.last;
+    s4_sources[5] = history[1].value.last;
+    s4_source_select = {s4_last_hit, s4_last_hit == '0};
+    s4_last_in = '0;
+    s4_difference = '0;
+    for (int source = 0; source < 6; source++) begin
+      s4_differences[source] = s4.op.op_time - s4_sources[source];
+      s4_last_in = s4_last_in | ({TIME_W{s4_source_select[source]}} & s4_sources[source]);
+      s4_difference = s4_difference | ({TIME_W{s4_source_select[source]}} & s4_differences[source]);
+    end
   end
 
   // A stamp older than the last update counts as no elapsed time
-  assign s4_difference = s4.op.op_time - s4_last_in;
   assign s4_ahead = !s4_difference[TIME_W-1];
   assign s4_elapsed = s4_ahead ? s4_difference : '0;
   assign s4_last = (s4.op.kind == OP_WRITE || s4_ahead) ? s4.op.op_time : s4_last_in;
@@ -413,36 +423,67 @@ module kgw_can_ingress_policer
     s7_hit_last <= s6_newest_hit[0];
   end
 
-  // Tokens from the newest write of this bucket since its RAM read
-  assign s7_tokens_in = s7_hit_last ? s8_update.value.tokens : s7_tokens_older;
-
   // Refill to the cap, then take the frame's cost if it fits
-  assign s7_sum = s7_tokens_in + s7_gain;
-  assign s7_over_cap = SUM_W'(s7_tokens_in) + s7_gain_less_cap;
-  assign s7_after_cost = SUM_W'(s7_tokens_in) + s7_gain_less_cost;
-  assign s7_full = s7_gain_over || !s7_over_cap[SUM_W-1];
-  assign s7_capped = s7_full ? s7_cap : s7_sum;
+  // Both sources of the tokens are worked through in full, the write of the last clock and the
+  // older value, and the forwarding hit only selects the result. That keeps the wide select off
+  // the carry chains of the back-to-back loop through s8_update.
+  // Add with the upper half formed for both carries, to halve the carry chain
+  function automatic logic [SUM_W-1:0] split_sum(input logic [SUM_W-1:0] left, input logic [SUM_W-1:0] right);
+    localparam int unsigned LOW_W = SUM_W / 2;
+    logic [LOW_W:0] low;
+    logic [SUM_W-LOW_W-1:0] high_plain;
+    logic [SUM_W-LOW_W-1:0] high_carried;
+    low = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
+    high_plain = left[SUM_W-1:LOW_W] + right[SUM_W-1:LOW_W];
+    high_carried = left[SUM_W-1:LOW_W] + right[SUM_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_carried : high_plain, low[LOW_W-1:0]};
+  endfunction
 
-  always_comb begin
-    if (s7_full) begin
-      s7_pass = !s7_cap_minus_cost[SUM_W-1];
-    end else begin
-      s7_pass = !s7_after_cost[SUM_W-1];
-    end
-    unique case (s7.op.kind)
+  function automatic logic [TOKEN_W:0] refill(input logic [TOKEN_W-1:0] tokens_in,
+                                              input op_kind_e kind,
+                                              input logic [TOKEN_W-1:0] gain,
+                                              input logic gain_over,
+                                              input logic [TOKEN_W-1:0] cap,
+                                              input logic [SUM_W-1:0] gain_less_cap,
+                                              input logic [SUM_W-1:0] gain_less_cost,
+                                              input logic [SUM_W-1:0] cap_minus_cost);
+    logic [TOKEN_W-1:0] sum;
+    logic [SUM_W-1:0] over_cap;
+    logic [SUM_W-1:0] after_cost;
+    logic full;
+    logic pass;
+    logic [TOKEN_W-1:0] capped;
+    logic [TOKEN_W-1:0] tokens_out;
+    sum = TOKEN_W'(split_sum(SUM_W'(tokens_in), SUM_W'(gain)));
+    over_cap = split_sum(SUM_W'(tokens_in), gain_less_cap);
+    after_cost = split_sum(SUM_W'(tokens_in), gain_less_cost);
+    full = gain_over || !over_cap[SUM_W-1];
+    capped = full ? cap : sum;
+    pass = full ? !cap_minus_cost[SUM_W-1] : !after_cost[SUM_W-1];
+    unique case (kind)
       OP_FRAME: begin
-        if (!s7_pass) begin
-          s7_tokens_out = s7_capped;
-        end else if (s7_full) begin
-          s7_tokens_out = s7_cap_minus_cost[TOKEN_W-1:0];
+        if (!pass) begin
+          tokens_out = capped;
+        end else if (full) begin
+          tokens_out = cap_minus_cost[TOKEN_W-1:0];
         end else begin
-          s7_tokens_out = s7_after_cost[TOKEN_W-1:0];
+          tokens_out = after_cost[TOKEN_W-1:0];
         end
       end
-      OP_WRITE: s7_tokens_out = s7_cap;
-      default: s7_tokens_out = s7_capped;
+      OP_WRITE: tokens_out = cap;
+      default: tokens_out = capped;
     endcase
-  end
+    return {pass, tokens_out};
+  endfunction
+
+  assign {s7_pass_last, s7_tokens_last} = refill(s8_update.value.tokens, s7.op.kind, s7_gain, s7_gain_over,
+                                                 s7_cap, s7_gain_less_cap, s7_gain_less_cost,
+                                                 s7_cap_minus_cost);
+  assign {s7_pass_older, s7_tokens_older_out} = refill(s7_tokens_older, s7.op.kind, s7_gain, s7_gain_over,
+                                                       s7_cap, s7_gain_less_cap, s7_gain_less_cost,
+                                                       s7_cap_minus_cost);
+  assign s7_pass = s7_hit_last ? s7_pass_last : s7_pass_older;
+  assign s7_tokens_out = s7_hit_last ? s7_tokens_last : s7_tokens_older_out;
 
   // Stage 7 to 8
   always_ff @(posedge clk) begin

@@ -30,6 +30,10 @@ module kgw_can_ingress_stats
 
   logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] malformed_pending;
   logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] overflow_pending;
+  logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] malformed_kept;
+  logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] malformed_taken;
+  logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] overflow_kept;
+  logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] overflow_taken;
   logic [NUM_CAN-1:0][1:0] malformed_count_q;
   logic [NUM_CAN-1:0] overflow_q;
   logic [NUM_CAN-1:0] malformed_served;
@@ -134,7 +138,19 @@ module kgw_can_ingress_stats
 
   // Intake drops waiting for the port
   // The drops are registered before the sums, because they are decoded from the handover
-  // ports in the same clock.
+  // ports in the same clock. Both sums, with and without the served event, are formed from
+  // registers, and the grant only selects between them, to keep the arbiter off the carry chain.
+  always_comb begin
+    for (int channel = 0; channel < NUM_CAN; channel++) begin
+      malformed_kept[channel] = malformed_pending[channel] + PENDING_COUNT_W'(malformed_count_q[channel]);
+      malformed_taken[channel] = malformed_pending[channel] + PENDING_COUNT_W'(malformed_count_q[channel])
+                                 - PENDING_COUNT_W'(1);
+      overflow_kept[channel] = overflow_pending[channel] + PENDING_COUNT_W'(overflow_q[channel]);
+      overflow_taken[channel] = overflow_pending[channel] + PENDING_COUNT_W'(overflow_q[channel])
+                                - PENDING_COUNT_W'(1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       malformed_count_q <= '0;
@@ -145,12 +161,10 @@ module kgw_can_ingress_stats
       malformed_count_q <= malformed_count;
       overflow_q <= overflow;
       for (int channel = 0; channel < NUM_CAN; channel++) begin
-        malformed_pending[channel] <= malformed_pending[channel]
-                                      + PENDING_COUNT_W'(malformed_count_q[channel])
-                                      - PENDING_COUNT_W'(malformed_served[channel]);
-        overflow_pending[channel] <= overflow_pending[channel]
-                                     + PENDING_COUNT_W'(overflow_q[channel])
-                                     - PENDING_COUNT_W'(overflow_served[channel]);
+        malformed_pending[channel] <= malformed_served[channel] ? malformed_taken[channel]
+                                                                : malformed_kept[channel];
+        overflow_pending[channel] <= overflow_served[channel] ? overflow_taken[channel]
+                                                              : overflow_kept[channel];
       end
     end
   end
