@@ -15,6 +15,11 @@ module kgw_can_egress_backlog
   output logic                     filter_hit,
   output time_t                    filter_launch,
 
+  input  logic                     early_valid,
+  input  time_t                    early_launch,
+  input  logic                     early_from_filter,
+
+  input  logic                     join_pending,
   input  logic                     join_valid,
   input  frame_t                   join_frame,
   input  logic                     join_due,
@@ -131,6 +136,12 @@ module kgw_can_egress_backlog
   // verilator lint_on UNUSEDSIGNAL
   logic [LIST_COUNT-1:0] match;
   logic [LIST_COUNT-1:0] launch_before;
+  logic [LIST_COUNT-1:0] own_match_q;
+  logic [LIST_COUNT-1:0] own_before_q;
+  logic [LIST_COUNT-1:0] filter_match_q;
+  logic [LIST_COUNT-1:0] filter_before_q;
+  logic from_filter_q;
+  logic filter_not_later_q;
   logic [LIST_COUNT-1:0] latest_reached;
   logic [LIST_COUNT-1:0] target;
   logic use_reached;
@@ -143,13 +154,32 @@ module kgw_can_egress_backlog
   assign place_last = (place_frame.cell_count == 2'd3) ? place_frame.cells[2] :
                       (place_frame.cell_count == 2'd2) ? place_frame.cells[1] : place_frame.cells[0];
 
+  // Compare the placed launch with the lists a clock ahead
+  // The channel has one operation in flight, so nothing changes the lists or the filter between its
+  // third stage and its apply, and the compares are registered there. Both launches that the frame
+  // can take are compared, and the filter's registered choice picks the result.
+  always_ff @(posedge clk) begin
+    if (early_valid) begin
+      for (int g = 0; g < LIST_COUNT; g++) begin
+        own_match_q[g] <= list_q[g].valid && list_q[g].launch == early_launch;
+        own_before_q[g] <= list_q[g].valid && time_reached(early_launch, list_q[g].launch);
+        filter_match_q[g] <= list_q[g].valid && list_q[g].launch == filter_launch_out_q;
+        filter_before_q[g] <= list_q[g].valid && time_reached(filter_launch_out_q, list_q[g].launch);
+      end
+      from_filter_q <= early_from_filter;
+      filter_not_later_q <= time_reached(filter_launch_out_q, early_launch);
+    end
+  end
+
   always_comb begin
+    match = from_filter_q ? filter_match_q : own_match_q;
+    launch_before = from_filter_q ? filter_before_q : own_before_q;
     for (int g = 0; g < LIST_COUNT; g++) begin
-      match[g] = list_q[g].valid && list_q[g].launch == place_frame.launch;
-      launch_before[g] = list_q[g].valid && time_reached(place_frame.launch, list_q[g].launch);
       latest_reached[g] = reached_q[g] && (g == LIST_COUNT - 1 || !reached_q[(g + 1) % LIST_COUNT]);
     end
-    use_reached = join_valid && join_due && (|reached_q);
+    // Decide the target from the waiting join, so that only its apply, which waits on the stall,
+    // comes late
+    use_reached = join_pending && join_due && (|reached_q);
     target = use_reached ? latest_reached : match;
     place_append = |target;
     place_open = !place_append && (used_q != LISTS_W'(LIST_COUNT));
@@ -243,7 +273,7 @@ module kgw_can_egress_backlog
 
   always_ff @(posedge clk) begin
     if (place_go) begin
-      if (!filter_nonzero_q || !time_reached(filter_launch_out_q, place_frame.launch)) begin
+      if (!filter_nonzero_q || !(from_filter_q || filter_not_later_q)) begin
         filter_launch_q[probe_bucket_q] <= place_frame.launch;
       end
       if (!filter_nonzero_q) begin

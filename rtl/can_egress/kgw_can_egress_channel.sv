@@ -125,6 +125,7 @@ module kgw_can_egress_channel
   logic use_filter;
   logic final_due;
   time_t final_launch;
+  logic launch_from_filter;
 
   // Choose the next operation
   assign idle_all = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
@@ -191,6 +192,19 @@ module kgw_can_egress_channel
     end
   end
 
+  // Test time_reached with the upper half of the difference formed for both borrows, to halve
+  // the borrow chain ahead of the launch select
+  function automatic logic reached_split(input time_t now_time, input time_t target);
+    localparam int unsigned LOW_W = TIME_W / 2;
+    logic [LOW_W:0] low;
+    logic [TIME_W-LOW_W-1:0] high_plain;
+    logic [TIME_W-LOW_W-1:0] high_borrowed;
+    low = {1'b0, now_time[LOW_W-1:0]} - {1'b0, target[LOW_W-1:0]};
+    high_plain = now_time[TIME_W-1:LOW_W] - target[TIME_W-1:LOW_W];
+    high_borrowed = now_time[TIME_W-1:LOW_W] - target[TIME_W-1:LOW_W] - 1'b1;
+    return low[LOW_W] ? !high_borrowed[TIME_W-LOW_W-1] : !high_plain[TIME_W-LOW_W-1];
+  endfunction
+
   // Route an arriving frame and apply the filter's launch
   always_comb begin
     unique case (s3_op_q)
@@ -199,10 +213,8 @@ module kgw_can_egress_channel
       default: to_backlog = (queued == QUEUED_W'(QUEUE_DEPTH)) || (backlog_count != '0);
     endcase
     use_filter = s3_op_q == OP_ARRIVE && to_backlog && filter_hit;
-    final_launch = s3_frame_q.launch;
-    if (use_filter && !time_reached(s3_frame_q.launch, filter_launch)) begin
-      final_launch = filter_launch;
-    end
+    launch_from_filter = use_filter && !reached_split(s3_frame_q.launch, filter_launch);
+    final_launch = launch_from_filter ? filter_launch : s3_frame_q.launch;
     final_due = time_reached(now, s3_frame_q.launch) && (!use_filter || time_reached(now, filter_launch));
   end
 
@@ -275,6 +287,10 @@ module kgw_can_egress_channel
     .probe_key(id_key(s1_frame_q.header.id, s1_frame_q.header.ide)),
     .filter_hit(filter_hit),
     .filter_launch(filter_launch),
+    .early_valid(s3_valid_q),
+    .early_launch(s3_frame_q.launch),
+    .early_from_filter(launch_from_filter),
+    .join_pending(s4_valid_q && s4_op_q == OP_ARRIVE && s4_to_backlog_q),
     .join_valid(apply_join),
     .join_frame(s4_frame_q),
     .join_due(s4_due_q),

@@ -25,6 +25,11 @@ module kgw_can_egress_chk
   input logic [NUM_CAN-1:0][LISTS_W-1:0]               lists_used,
   input entry_t [NUM_CAN-1:0][QUEUE_DEPTH-1:0]         queue_entries,
   input list_t [NUM_CAN-1:0][LIST_COUNT-1:0]           backlog_lists,
+  input logic [NUM_CAN-1:0]                            place_go,
+  input time_t [NUM_CAN-1:0]                           place_launch,
+  input logic [NUM_CAN-1:0][LIST_COUNT-1:0]            place_match,
+  input logic [NUM_CAN-1:0][LIST_COUNT-1:0]            place_before,
+  input logic [NUM_CAN-1:0][QUEUE_DEPTH-1:0]           retired_prefix,
   input logic [NUM_CAN-1:0]                            channel_enable,
   input logic [NUM_CAN-1:0]                            choose,
   input logic [NUM_CAN-1:0][$clog2(QUEUE_DEPTH)-1:0]   choose_index,
@@ -119,6 +124,10 @@ module kgw_can_egress_chk
     logic [QUEUE_DEPTH-1:0] order_ok;
     logic [LIST_COUNT-1:0] lists_ok;
     logic [LISTS_W-1:0] lists_valid;
+    logic [LIST_COUNT-1:0] live_match;
+    logic [LIST_COUNT-1:0] live_before;
+    logic victim_idle;
+    logic [QUEUE_DEPTH-1:0] live_prefix;
 
     // Offered beats are held until taken
     a_tx_stable: assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,6 +218,45 @@ module kgw_can_egress_chk
     end
     a_lists_sorted: assert property (@(posedge clk) disable iff (!rst_n) &lists_ok && lists_valid == lists_used[c])
     else $error("channel %0d backlog lists inconsistent: %b", c, lists_ok);
+
+    // Registered list compares equal those of the lists at the placement
+    always_comb begin
+      for (int g = 0; g < LIST_COUNT; g++) begin
+        live_match[g] = backlog_lists[c][g].valid && backlog_lists[c][g].launch == place_launch[c];
+        live_before[g] = backlog_lists[c][g].valid && time_reached(place_launch[c], backlog_lists[c][g].launch);
+      end
+    end
+    a_place_compares: assert property (@(posedge clk) disable iff (!rst_n)
+      place_go[c] |-> place_match[c] == live_match && place_before[c] == live_before)
+    else $error("channel %0d backlog placement used stale list compares", c);
+
+    // The registered give-back choice names one entry that is still idle and not due
+    always_comb begin
+      victim_idle = 1'b0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (giveback_onehot[c][i]) begin
+          victim_idle = queue_entries[c][i].valid && !queue_entries[c][i].chosen && !queue_entries[c][i].due
+                        && !queue_entries[c][i].retired;
+        end
+      end
+    end
+    a_giveback_idle: assert property (@(posedge clk) disable iff (!rst_n)
+      giveback[c] |-> $onehot(giveback_onehot[c]) && victim_idle)
+    else $error("channel %0d gives back an entry that is busy or due", c);
+
+    // The registered retired prefix equals the one of the entries
+    always_comb begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        live_prefix[i] = 1'b1;
+        for (int j = 0; j <= i; j++) begin
+          if (queue_entries[c][j].valid && queue_entries[c][j].retired) begin
+            live_prefix[i] = 1'b0;
+          end
+        end
+      end
+    end
+    a_retired_prefix: assert property (@(posedge clk) disable iff (!rst_n) retired_prefix[c] == live_prefix)
+    else $error("channel %0d retired prefix %b, entries give %b", c, retired_prefix[c], live_prefix);
   end
 
 endmodule
@@ -239,6 +287,21 @@ bind kgw_can_egress kgw_can_egress_chk u_can_egress_chk (
   .backlog_lists({g_channel[5].u_channel.u_backlog.list_q, g_channel[4].u_channel.u_backlog.list_q,
                   g_channel[3].u_channel.u_backlog.list_q, g_channel[2].u_channel.u_backlog.list_q,
                   g_channel[1].u_channel.u_backlog.list_q, g_channel[0].u_channel.u_backlog.list_q}),
+  .place_go({g_channel[5].u_channel.u_backlog.place_go, g_channel[4].u_channel.u_backlog.place_go,
+              g_channel[3].u_channel.u_backlog.place_go, g_channel[2].u_channel.u_backlog.place_go,
+              g_channel[1].u_channel.u_backlog.place_go, g_channel[0].u_channel.u_backlog.place_go}),
+  .place_launch({g_channel[5].u_channel.u_backlog.place_frame.launch, g_channel[4].u_channel.u_backlog.place_frame.launch,
+                 g_channel[3].u_channel.u_backlog.place_frame.launch, g_channel[2].u_channel.u_backlog.place_frame.launch,
+                 g_channel[1].u_channel.u_backlog.place_frame.launch, g_channel[0].u_channel.u_backlog.place_frame.launch}),
+  .place_match({g_channel[5].u_channel.u_backlog.match, g_channel[4].u_channel.u_backlog.match,
+                g_channel[3].u_channel.u_backlog.match, g_channel[2].u_channel.u_backlog.match,
+                g_channel[1].u_channel.u_backlog.match, g_channel[0].u_channel.u_backlog.match}),
+  .place_before({g_channel[5].u_channel.u_backlog.launch_before, g_channel[4].u_channel.u_backlog.launch_before,
+                 g_channel[3].u_channel.u_backlog.launch_before, g_channel[2].u_channel.u_backlog.launch_before,
+                 g_channel[1].u_channel.u_backlog.launch_before, g_channel[0].u_channel.u_backlog.launch_before}),
+  .retired_prefix({g_channel[5].u_channel.u_queue.below_retired, g_channel[4].u_channel.u_queue.below_retired,
+                   g_channel[3].u_channel.u_queue.below_retired, g_channel[2].u_channel.u_queue.below_retired,
+                   g_channel[1].u_channel.u_queue.below_retired, g_channel[0].u_channel.u_queue.below_retired}),
   .channel_enable(channel_enable_q),
   .choose({g_channel[5].u_channel.u_queue.choose_now, g_channel[4].u_channel.u_queue.choose_now,
            g_channel[3].u_channel.u_queue.choose_now, g_channel[2].u_channel.u_queue.choose_now,

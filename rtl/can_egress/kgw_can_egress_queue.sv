@@ -77,6 +77,10 @@ module kgw_can_egress_queue
   logic [QUEUE_DEPTH-1:0] below_chosen;
   logic [QUEUE_DEPTH-1:0] retired_flags;
   logic [QUEUE_DEPTH-1:0] below_retired;
+  logic [QUEUE_DEPTH-1:0] below_retired_next;
+  logic [QUEUE_DEPTH-1:0] below_other;
+  logic [QUEUE_DEPTH-1:0] below_done;
+  logic [QUEUE_DEPTH-1:0] below_other_done;
   logic select_found;
   logic [INDEX_W-1:0] select_index;
   logic [QUEUE_DEPTH-1:0] retired_onehot;
@@ -89,7 +93,9 @@ module kgw_can_egress_queue
 
   logic [QUEUE_DEPTH-1:0] candidate_q;
   logic candidate_fresh_q;
-  logic [QUEUE_DEPTH-1:0] victim_ok;
+  logic [QUEUE_DEPTH-1:0] candidate_next;
+  logic [QUEUE_DEPTH-1:0] below_victim_next;
+  logic [QUEUE_DEPTH-1:0] launch_reached;
   logic [QUEUE_DEPTH-1:0] below_victim;
   logic [QUEUE_DEPTH-1:0] victim_onehot;
   logic shift_now;
@@ -127,6 +133,7 @@ module kgw_can_egress_queue
   // Derive keys and eligibility
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      launch_reached[i] = time_reached(now, store_q[i].frame.launch);
       keys[i] = id_key(store_q[i].frame.header.id, store_q[i].frame.header.ide);
       eligible[i] = store_q[i].valid && store_q[i].due && !store_q[i].retired && !store_q[i].chosen;
       retired_flags[i] = store_q[i].valid && store_q[i].retired;
@@ -153,8 +160,39 @@ module kgw_can_egress_queue
     end
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       below_chosen[i] = !(|(chosen_flags & ((QUEUE_DEPTH)'(2) << i) - 1'b1));
-      below_retired[i] = !(|(retired_flags & ((QUEUE_DEPTH)'(2) << i) - 1'b1));
       retired_onehot[i] = retired_flags[i] && (i == 0 || below_retired[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH]);
+    end
+  end
+
+  // Track the entries ahead of the first retired one a clock ahead
+  // The flags are those of this clock's store_next, formed from prefixes of registers. A "done"
+  // status retires the chosen entry, a removal takes out the first retired entry and leaves the
+  // prefix of the others, and an insert or a give-back shifts the prefix with the entries.
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      below_other[i] = !(|(retired_flags & ~retired_onehot & ((QUEUE_DEPTH)'(2) << i) - 1'b1));
+      below_done[i] = below_retired[i] && (below_chosen[i] || !status_done_now);
+      below_other_done[i] = below_other[i] && (below_chosen[i] || !status_done_now);
+    end
+    below_retired_next = below_done;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (insert_valid) begin
+        below_retired_next[i] = probe_below_q[i] ? below_done[i]
+                                                 : (i == 0 || below_done[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH]);
+      end else if (victim_take) begin
+        below_retired_next[i] = below_victim[i] ? below_done[i] : below_done[(i == QUEUE_DEPTH - 1) ? i : i + 1];
+      end else if (remove_go) begin
+        below_retired_next[i] = below_retired[i] ? below_done[i]
+                                                 : below_other_done[(i == QUEUE_DEPTH - 1) ? i : i + 1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      below_retired <= '1;
+    end else begin
+      below_retired <= below_retired_next;
     end
   end
 
@@ -181,13 +219,26 @@ module kgw_can_egress_queue
     probe_merged_launch = previous_later ? previous_launch : probe_launch;
   end
 
-  // Pick give-back candidates one clock ahead
-  always_ff @(posedge clk) begin
+  // Pick the give-back victim one clock ahead
+  // Without a shift, which clears candidate_fresh_q, an idle entry that is not due can change
+  // only by reaching its launch, and a launch reached now makes the entry due in the next clock.
+  // Excluding it here keeps the candidates exact, so the whole choice is registered.
+  always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      candidate_q[i] <= store_q[i].valid && !store_q[i].chosen && !store_q[i].retired && !store_q[i].due
-                        && !time_reached(earliest_launch, store_q[i].frame.launch)
-                        && (i == QUEUE_DEPTH - 1 || !store_q[(i + 1) % QUEUE_DEPTH].valid || keys[(i + 1) % QUEUE_DEPTH] != keys[i]);
+      candidate_next[i] = store_q[i].valid && !store_q[i].chosen && !store_q[i].retired && !store_q[i].due
+                          && !launch_reached[i]
+                          && !time_reached(earliest_launch, store_q[i].frame.launch)
+                          && (i == QUEUE_DEPTH - 1 || !store_q[(i + 1) % QUEUE_DEPTH].valid || keys[(i + 1) % QUEUE_DEPTH] != keys[i]);
     end
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      below_victim_next[i] = |(candidate_next >> (i + 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    candidate_q <= candidate_next;
+    below_victim <= below_victim_next;
+    victim_onehot <= candidate_next & ~below_victim_next;
   end
 
   always_ff @(posedge clk) begin
@@ -198,23 +249,16 @@ module kgw_can_egress_queue
     end
   end
 
-  // Take the highest-key candidate that is still idle and not due
+  // Take the highest-key candidate
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      victim_ok[i] = candidate_q[i] && store_q[i].valid && !store_q[i].chosen && !store_q[i].due && !store_q[i].retired;
-    end
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      below_victim[i] = |(victim_ok >> (i + 1));
-      victim_onehot[i] = victim_ok[i] && !below_victim[i];
-    end
     victim_frame = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       victim_frame = victim_frame | ({$bits(frame_t){victim_onehot[i]}} & store_q[i].frame);
     end
   end
 
-  assign victim_found = candidate_fresh_q && (|victim_ok);
-  assign remove_pending = (|retired_flags) && !release_valid_q;
+  assign victim_found = candidate_fresh_q && (|candidate_q);
+  assign remove_pending = !below_retired[QUEUE_DEPTH-1] && !release_valid_q;
   assign queued = queued_q;
 
   // Handover decisions
@@ -239,7 +283,7 @@ module kgw_can_egress_queue
     store_updated = store_q;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       // Keep due once set, because the wrap-safe compare turns false again 2^31 ns after the launch
-      store_updated[i].due = store_q[i].valid && (store_q[i].due || time_reached(now, store_q[i].frame.launch));
+      store_updated[i].due = store_q[i].valid && (store_q[i].due || launch_reached[i]);
       if (store_q[i].chosen && status_done_now) begin
         store_updated[i].chosen = 1'b0;
         store_updated[i].retired = 1'b1;
