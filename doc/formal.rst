@@ -28,7 +28,6 @@ fails if either fails.
    make -C formal frer          # the proofs of one unit
    make -C formal buf_mgr.admission
    make properties              # the assertions in simulation alone
-   make -C formal known         # the tasks kept for known issues
 
 A task passes only when SymbiYosys ends with ``DONE (PASS, rc=0)``. A failed
 property, an undecided induction, a time-out, an elaboration error or a
@@ -70,7 +69,8 @@ Sizes
 -----
 
 The buffer manager, FRER recovery and CAN egress take their sizes from a
-package, not from parameters. Their job files therefore read a copy of the
+package, not from parameters, and so does the time width of the egress
+scheduler's hold tasks. Their job files therefore read a copy of the
 package (``kgw_pkg`` or ``kgw_can_egress_pkg``) with a few sizes changed, written by ``formal/common/small_pkg.sh`` into the task's
 work folder. The script stops the task if a size is not found as one plain
 ``localparam`` line, so a changed package cannot silently leave the full size
@@ -96,6 +96,10 @@ in place.
      - Gate list of 1 to 4 entries, frames in classes 0 and 1, a time
        increment of 3 ns
      - 256 entries per bank, 8 classes
+   * - Egress scheduler (gate list, hold tasks)
+     - Gate list of 1 to 3 entries of 16 to 63 ns, cycles of 16 to 64 ns,
+       12-bit times, an increment of 3 or 4 ns
+     - 256 entries per bank, 32-bit times
    * - CAN egress (one channel's queue)
      - Queue of 2 entries, IDs drawn from their three low bits
      - 32 entries, 6 channels
@@ -173,6 +177,20 @@ Proofs
      - An express start under a finite close with a gate closed
      - Cover, depth 12
      - Reached
+   * - ``egress_sched.hold``
+     - ``hold_request`` rises exactly two clocks after the time reaches a
+       set-and-hold entry's start less the hold advance, and is high after
+       every such event (advances of 6 ns or more)
+     - Bounded, depth 16
+     - No failure
+   * - ``egress_sched.hold_short``
+     - The same with advances under 6 ns
+     - Bounded, depth 16
+     - No failure
+   * - ``egress_sched.hold_reach``
+     - A checked rise on a hold event, a checked fall on a release event
+     - Cover, depth 16
+     - Both reached
    * - ``can_egress.order``
      - A later frame of a key is never offered while an earlier one is
        queued, and an entry is never given back ahead of a later frame of
@@ -277,23 +295,46 @@ the check covers the first starts after a restart, about 12 ns of time. It
 says nothing about a cycle end, a configuration change or a time step. In a
 trial a depth of 14 took just over 4 minutes.
 
-The hold request was checked against the schedule in the same way (task
-``hold``): a rise of ``hold_request`` must come exactly in the second clock
-after the first clock whose time reached a set-and-hold entry's start less
-the hold advance, and such an event must leave it high. Because a hold
-event that falls while a restart refills the lookahead may come late, this
-task restarts near the cycle start and checks from clock 15. The bounded
-check had not finished step 15 after 9 minutes, so the task is undecided
-and is not part of ``make formal``. The task ``hold_short`` allows advances
-under 6 ns. On the earlier gate list it failed in step 15: with an advance of
-2 ns, the hold event was reached in clock 12 and the entry's start in clock
-13, the gate list held its outputs in clock 13 while it advanced to the
-entry, and ``hold_request`` rose in clock 15 instead of clock 14. The gate
-list now keeps ``hold_request`` following its events through an advance,
-and the unit test ``egress_sched/hold_short`` checks advances of one to
-three time increments. On that RTL ``hold_short`` had not finished step 15
-after 500 s, so it is undecided as well. Both tasks run with
-``make -C formal known``.
+The hold request has a harness of its own
+(``kgw_egress_sched_hold_formal``), cut to what the rule needs: the gate
+list alone, with every gate open and no swap, step or table read. The job
+file reads a copy of ``kgw_pkg`` with 12-bit times, so the wrap-safe
+compares cover differences of up to 2,047 ns, and ``pick_now`` is free, so
+the time wraps within the proof. The harness writes one to three entries
+into bank 0, with intervals of 16 to 63 ns and the operations free, and
+restarts the schedule in the clock after reset at a cycle start up to one
+cycle before the present time. The cycle time is 16 to 64 ns, every entry
+that runs lasts 16 ns or more (the chapter's limit on the walk is about
+10 ns per entry), and each advance is shorter than the entry before its
+entry, less 16 ns. ``hold`` takes advances of 6 to 63 ns and ``hold_short``
+advances under 6 ns. The time advances by a free 3 or 4 ns each clock, as it
+does at the reset increment with a fraction.
+
+The gate RAM of this task is modelled in
+``formal/egress_sched/kgw_ram_1r1w_hold.sv`` by the first four words of
+bank 0, each holding only the operation and the six low interval bits. The
+harness writes nothing else, so every read returns the word as written.
+
+The harness follows the cycle that holds the time of three clocks back and
+takes the hold and release events of that cycle and the next from the
+written entries. A rise of ``hold_request`` must come exactly in the second
+clock after the first clock whose time reached a set-and-hold entry's start
+less the hold advance, and such an event must leave it high unless a release
+event falls in the same clock. The check starts in the second clock after
+the outputs first follow the walk, because the first update after a restart
+shows the hold level of the entries passed. The cover task ``hold_reach``
+shows a checked rise on a hold event and a checked fall on a release event,
+both first in step 10.
+
+Both tasks are bounded at depth 16, so they check steps 10 to 15 at least,
+about 18 to 24 ns of time after the outputs follow the restart. That covers
+the hold and release events of the first one or two entries after a
+restart, with the time wrapping or not, but not one whole cycle of every
+schedule. The proof time grows by about 50 s per step from step 13 on, so a
+whole cycle of 64 ns (about 37 steps) is out of reach. An unbounded proof
+by PDR (``abc pdr``) on this harness, then with increments of 1 to 4 ns and
+cycles up to 255 ns, gave no result in 600 s, and a bounded check with
+``abc bmc3`` took 87 s for step 15 alone, against 49 s with Bitwuzla.
 
 CAN egress
 ~~~~~~~~~~
@@ -436,6 +477,14 @@ same bugs break the induction, which also fails the task.
    * - ``kgw_egress_sched_select.sv``: the deadline leaves out the wire time
      - ``egress_sched.express``
      - Frame into a closed gate at step 8
+   * - ``kgw_egress_sched_gate_list.sv``: the operating hold event 1 ns late
+       (``+ 32'd1`` on ``oper_hold_event``)
+     - ``egress_sched.hold``
+     - Rise with no hold event due at step 10
+   * - ``kgw_egress_sched_gate_list.sv``: hold follows the outputs only, not
+       through an advance (``hold_follow = outputs_follow``)
+     - ``egress_sched.hold_short``
+     - Hold low after a hold event at step 10
    * - ``kgw_can_egress_queue.sv``: a new entry is placed ahead of the
        entries of its key (``<`` for ``<=`` in the probe compare)
      - ``can_egress.order``; ``a_same_key_order`` in ``idle_latency``,
@@ -454,10 +503,13 @@ Limits
   the same properties at full size, but only on the stimulus of the tests.
 * The egress scheduler's express rule is checked for 12 clocks after a
   restart only, with at most four entries, a 3 ns increment and no
-  configuration change or time step. Its hold timing has no passing proof.
-  In simulation it is checked by ``a_hold_advance``, which misses an error
-  smaller than one time increment and checks only a set-and-hold entry that
-  follows a rise, not one that comes with ``hold_request`` still low.
+  configuration change or time step. Its hold timing is checked for steps
+  10 to 15 after a restart, with at most three entries, cycles of at most
+  64 ns and no swap or time step, so the events of a whole cycle and of a
+  swap are not covered. In simulation it is checked by ``a_hold_advance``,
+  which misses an error smaller than one time increment and checks only a
+  set-and-hold entry that follows a rise, not one that comes with
+  ``hold_request`` still low.
 * The CAN egress proofs cover one channel's queue with 2 entries for 20 and
   18 clocks. The backlog, the intake, the six channels and the 32-entry
   queue are checked only by the assertions and the unit testbench.

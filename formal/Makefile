@@ -6,7 +6,7 @@ BUILD_ROOT ?= $(abspath ../build)
 CELL_FABRIC_TASKS := ownership tracking bound reach
 FRER_TASKS := once reach
 BUF_MGR_TASKS := free_list admission ownership reach
-EGRESS_SCHED_TASKS := express reach
+EGRESS_SCHED_TASKS := express hold hold_short reach hold_reach
 CAN_EGRESS_TASKS := order offer reach
 
 UNITS := cell_fabric frer buf_mgr egress_sched can_egress
@@ -19,8 +19,6 @@ JOBS := $(addprefix cell_fabric.,$(CELL_FABRIC_TASKS)) \
 .PHONY: all $(UNITS) $(JOBS) clean
 
 all: $(UNITS)
-	@echo "formal: not run, known issue: egress_sched.hold (bounded check undecided after 9 minutes at step 15)"
-	@echo "formal: not run, known issue: egress_sched.hold_short (bounded check undecided after 500 s at step 15)"
 
 cell_fabric: $(addprefix cell_fabric.,$(CELL_FABRIC_TASKS))
 frer: $(addprefix frer.,$(FRER_TASKS))
@@ -41,20 +39,6 @@ $(JOBS):
 		echo "formal: $$unit $$task FAILED"; exit 1; \
 	fi; \
 	echo "formal: $$unit $$task passed"
-
-# Tasks kept for known issues, run only on request and listed at every run
-KNOWN_TASKS := egress_sched.hold egress_sched.hold_short
-
-.PHONY: known
-known: $(KNOWN_TASKS)
-
-$(KNOWN_TASKS):
-	@unit=$(word 1,$(subst ., ,$@)); task=$(word 2,$(subst ., ,$@)); \
-	out=$(BUILD_ROOT)/$$unit/formal; \
-	mkdir -p $$out; \
-	echo "formal: $$unit $$task started (known issue)"; \
-	cd $$unit && $(SBY) -f -d $$out/$$task $$unit.sby $$task > $$out/$$task.log 2>&1; \
-	grep -E "summary|DONE" $$out/$$task.log | sed 's/^SBY [0-9:]* \[[^]]*\] /  /'
 
 clean:
 	rm -rf $(addsuffix /formal,$(addprefix $(BUILD_ROOT)/,$(UNITS)))

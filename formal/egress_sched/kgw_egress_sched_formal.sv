@@ -28,7 +28,6 @@ module kgw_egress_sched_formal
   localparam int unsigned ENTRIES = 4;
   localparam int unsigned CYCLES = 2;
   localparam int unsigned LOADED = 2;
-  localparam int unsigned WARM_CLOCKS = 12;
   localparam time_t INCREMENT = 3;
 
   // Reset in the first clock, write the entries in the next four, restart the schedule in the second
@@ -102,13 +101,6 @@ module kgw_egress_sched_formal
       assume (pick_count >= 3'd1 && pick_count <= 3'(ENTRIES));
       assume (pick_cycle_time >= 32'd125_000 && pick_cycle_time <= 32'd4_000_000);
       assume (pick_offset < pick_cycle_time);
-`ifdef PROVE_HOLD
-      assume (pick_offset < 32'd64);
-`ifndef SHORT_ADVANCE
-      // Keep advances at two clocks or more here, and leave the shorter ones to hold_short
-      assume (pick_hold_advance >= 32'd6 && pick_release_advance >= 32'd6);
-`endif
-`endif
       for (int i = 0; i < ENTRIES; i++) begin
         assume (pick_op[i] != 2'd3);
         assume (pick_interval[i] >= 32'd32 && pick_interval[i] < 32'd1024);
@@ -303,69 +295,6 @@ module kgw_egress_sched_formal
                     || time_reached(now, occurrence_end[k][i]));
           end
         end
-      end
-    end
-  end
-`endif
-
-`ifdef PROVE_HOLD
-  // Hold rises exactly when the time of two clocks back first reaches a hold event
-  // An event that falls while the restart refills the lookahead can come late, so the schedule
-  // restarts near its cycle start here and the check takes only events after its first 36 ns.
-  time_t now_one_before;
-  time_t now_two_before;
-  time_t now_three_before;
-  logic hold_before;
-  logic [CYCLES-1:0][ENTRIES-1:0] hold_due;
-  logic [CYCLES-1:0][ENTRIES-1:0] release_due;
-  logic checking;
-
-  always_ff @(posedge clk) begin
-    now_one_before <= now;
-    now_two_before <= now_one_before;
-    now_three_before <= now_two_before;
-    hold_before <= hold_request;
-  end
-
-  // Skip the first update after the restart, which shows the hold level of the entries passed
-  logic followed;
-  logic followed_before;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      followed <= 1'b0;
-      followed_before <= 1'b0;
-    end else begin
-      followed <= followed || u_gate_list.outputs_follow;
-      followed_before <= followed;
-    end
-  end
-
-  assign checking = clock_count >= 6'(WARM_CLOCKS + 3) && followed_before;
-
-  always_comb begin
-    for (int k = 0; k < CYCLES; k++) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        time_t hold_event;
-        time_t release_event;
-        hold_event = occurrence_start[k][i] - hold_advance;
-        release_event = occurrence_start[k][i] - release_advance;
-        hold_due[k][i] = entry_length[i] != '0 && op[i] == 2'd1
-                         && time_reached(now_two_before, hold_event) && !time_reached(now_three_before, hold_event);
-        release_due[k][i] = entry_length[i] != '0 && op[i] == 2'd2
-                            && time_reached(now_two_before, release_event)
-                            && !time_reached(now_three_before, release_event);
-      end
-    end
-  end
-
-  always_comb begin
-    if (checking) begin
-      if (hold_request && !hold_before) begin
-        assert (hold_due != '0);
-      end
-      if (hold_due != '0 && release_due == '0) begin
-        assert (hold_request);
       end
     end
   end
