@@ -189,6 +189,30 @@ module kgw_can_egress_chk
       giveback[c] |-> (giveback_onehot[c] & later_same_key) == '0)
     else $error("channel %0d gives back an entry with a later frame of its key queued", c);
 
+    // Give back one idle entry that is not due, launching after the earliest list
+    entry_t victim;
+
+    always_comb begin
+      victim = '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (giveback_onehot[c][i]) begin
+          victim = queue_entries[c][i];
+        end
+      end
+    end
+
+    a_giveback_one: assert property (@(posedge clk) disable iff (!rst_n)
+      giveback[c] |-> $onehot(giveback_onehot[c]) && victim.valid && !victim.retired)
+    else $error("channel %0d gives back %b", c, giveback_onehot[c]);
+    a_giveback_not_due: assert property (@(posedge clk) disable iff (!rst_n) giveback[c] |-> !victim.due)
+    else $error("channel %0d gives back a due entry", c);
+    a_giveback_idle: assert property (@(posedge clk) disable iff (!rst_n) giveback[c] |-> !victim.chosen)
+    else $error("channel %0d gives back the entry in the controller", c);
+    a_giveback_after_earliest: assert property (@(posedge clk) disable iff (!rst_n)
+      giveback[c] |-> backlog_lists[c][0].valid && !time_reached(backlog_lists[c][0].launch, victim.frame.launch))
+    else $error("channel %0d gives back launch %0d, earliest list %0d", c, victim.frame.launch,
+                backlog_lists[c][0].launch);
+
     // A due entry is offered in the first clock the controller is idle, lowest key first
     a_offer_due: assert property (@(posedge clk) disable iff (!rst_n)
       operational && channel_enable[c] && handover_state[c] == 2'd0 && eligible != '0
