@@ -65,6 +65,15 @@ together.
    * - ``can_egress.reach``
      - 6 s
 
+The task ``can_egress.giveback`` came after that run and took 48 s of
+processor time (98 s wall time on a shared core).
+
+The hold tasks came after that run. Run by ``make -C formal
+egress_sched.hold egress_sched.hold_short`` on one core shared with a
+testbench build, they took 226 s and 189 s of processor time (179 s and
+161 s on an otherwise idle core), so ``make formal`` needs about 7 minutes
+more than the figures above.
+
 Sizes
 -----
 
@@ -201,6 +210,12 @@ Proofs
      - With the controller idle and the channel enabled, a due entry is
        offered in the same clock, or a frame no later in ID order is
      - Bounded, depth 18
+     - No failure
+   * - ``can_egress.giveback``
+     - A give-back takes an entry that is not due, launches strictly after
+       the earliest list, and is neither offered to nor held by the
+       controller
+     - Bounded, depth 20
      - No failure
    * - ``can_egress.reach``
      - The later frame offered after the earlier is done, a give-back, a
@@ -369,6 +384,16 @@ sitting tag) to learn when each marked frame is done or given back. An
 entry stays due from its launch until it leaves the queue, however long it
 waits, and the harness keeps the marked frames' due flags in the same way.
 
+The give-back task holds the earliest list's launch time while no
+operation is applied, as the backlog does, because the queue picks its
+candidates one clock ahead. It checks every entry given back against the
+time of the clock before and the earliest list, and the two marked frames
+against the controller side. An entry is offered only while it is due, and
+due stays set, so an entry with the controller is always due and the
+not-due rule already keeps it from being given back. The deliberate bug
+that leaves the chosen flag out therefore changes no give-back, by this
+argument, and the task does not catch it.
+
 A depth of 20 lets the harness fill the queue and then give back, remove or
 re-enter entries (each operation takes five clocks), which is about four
 operations after reset. The behaviour of the backlog itself (its lists,
@@ -425,6 +450,12 @@ Assertions in simulation
      - ``a_giveback_last``
      - An entry given back has no later entry of its key in the queue that
        is not retired
+   * - ``kgw_can_egress_chk``
+     - ``a_giveback_one``, ``a_giveback_not_due``, ``a_giveback_idle``,
+       ``a_giveback_after_earliest``
+     - A give-back takes exactly one queued entry that is not retired, not
+       due and not offered to or held by the controller, and whose launch
+       time is strictly after that of the earliest backlog list
    * - ``kgw_can_egress_chk``
      - ``a_offer_due``
      - With the unit operational, the channel enabled and the handover
@@ -490,6 +521,18 @@ same bugs break the induction, which also fails the task.
      - ``can_egress.order``; ``a_same_key_order`` in ``idle_latency``,
        ``random`` (seeds 10, 11)
      - Later frame offered at step 11; assertion fired
+   * - ``kgw_can_egress_queue.sv``: a give-back candidate is not checked
+       against the earliest list's launch time
+     - ``can_egress.giveback``
+     - Entry launching no later than the earliest list given back at step 12
+   * - ``kgw_can_egress_queue.sv``: a due entry may be given back (the due
+       flag left out of the candidate and victim terms)
+     - ``can_egress.giveback``
+     - Due entry given back at step 12
+   * - ``kgw_can_egress_queue.sv``: an entry with the controller may be
+       given back (the chosen flag left out of both terms)
+     - ``can_egress.giveback``
+     - Not caught at depth 20, see below
    * - ``kgw_can_egress_queue.sv``: the last eligible entry is chosen
        instead of the first
      - ``can_egress.offer``; ``a_offer_due`` in ``burst_123``,
@@ -512,7 +555,12 @@ Limits
   ``hold_request`` still low.
 * The CAN egress proofs cover one channel's queue with 2 entries for 20 and
   18 clocks. The backlog, the intake, the six channels and the 32-entry
-  queue are checked only by the assertions and the unit testbench.
+  queue are checked only by the assertions and the unit testbench. A proof
+  of one channel with its backlog (every frame leaves once or is dropped
+  with its reason, same-ID order across queue and backlog, the give-back
+  rules) has no harness yet: it needs models of the cell headers, the links
+  and the controller beside the channel. The give-back rules are checked in
+  simulation only.
 * Launch times in the CAN egress proofs lie within 2^30 ns of the time a
   frame enters the queue. A frame that arrives later than that past its
   launch is not covered.

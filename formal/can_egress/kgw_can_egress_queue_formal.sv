@@ -262,6 +262,41 @@ module kgw_can_egress_queue_formal
   end
 `endif
 
+`ifdef PROVE_GIVEBACK
+  // Hold the earliest list's launch time while no operation is applied, as the backlog does
+  time_t now_before;
+  time_t earliest_before;
+  logic operated_before;
+
+  always_ff @(posedge clk) begin
+    now_before <= now;
+    earliest_before <= earliest_launch;
+    operated_before <= !rst_n || stage_valid[3];
+  end
+
+  always_comb begin
+    if (!operated_before) begin
+      assume (earliest_launch == earliest_before);
+    end
+  end
+
+  // Give back only an entry that is not due, not with the controller and launching after the earliest list
+  always_comb begin
+    if (rst_n && victim_take) begin
+      assert (!time_reached(now_before, victim_frame.launch));
+      assert (!time_reached(earliest_launch, victim_frame.launch));
+      if (first_in_queue && victim_frame.header.esi && !victim_frame.header.brs) begin
+        assert (!marked_due[0]);
+        assert (!marked_sitting[0] && !(offer_held && marked_offered[0]));
+      end
+      if (second_in_queue && victim_frame.header.esi && victim_frame.header.brs) begin
+        assert (!marked_due[1]);
+        assert (!marked_sitting[1] && !(offer_held && marked_offered[1]));
+      end
+    end
+  end
+`endif
+
 `ifdef REACH
   always_comb begin
     if (rst_n) begin
