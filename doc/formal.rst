@@ -523,8 +523,11 @@ same bugs break the induction, which also fails the task.
      - Later frame offered at step 11; assertion fired
    * - ``kgw_can_egress_queue.sv``: a give-back candidate is not checked
        against the earliest list's launch time
-     - ``can_egress.giveback``
-     - Entry launching no later than the earliest list given back at step 12
+     - ``can_egress.giveback``; ``a_giveback_after_earliest`` in
+       ``same_id_order``, ``backlog_limit``, ``random`` (seed 11),
+       ``burst_123``, ``burst_123_abort``, ``same_id_forward``
+     - Entry launching no later than the earliest list given back at step
+       12; assertion fired
    * - ``kgw_can_egress_queue.sv``: a due entry may be given back (the due
        flag left out of the candidate and victim terms)
      - ``can_egress.giveback``
