@@ -69,10 +69,9 @@ The task ``can_egress.giveback`` came after that run and took 48 s of
 processor time (98 s wall time on a shared core).
 
 The hold tasks came after that run. Run by ``make -C formal
-egress_sched.hold egress_sched.hold_short`` on one core shared with a
-testbench build, they took 226 s and 189 s of processor time (179 s and
-161 s on an otherwise idle core), so ``make formal`` needs about 7 minutes
-more than the figures above.
+egress_sched.hold_reach egress_sched.hold egress_sched.hold_short`` on one
+core shared with a simulation, they took 4 s, 167 s and 114 s of processor
+time, so ``make formal`` needs about 5 minutes more than the figures above.
 
 Sizes
 -----
@@ -511,7 +510,7 @@ same bugs break the induction, which also fails the task.
    * - ``kgw_egress_sched_gate_list.sv``: the operating hold event 1 ns late
        (``+ 32'd1`` on ``oper_hold_event``)
      - ``egress_sched.hold``
-     - Rise with no hold event due at step 10
+     - Hold low after a hold event at step 10
    * - ``kgw_egress_sched_gate_list.sv``: hold follows the outputs only, not
        through an advance (``hold_follow = outputs_follow``)
      - ``egress_sched.hold_short``

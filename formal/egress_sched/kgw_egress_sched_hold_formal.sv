@@ -79,6 +79,18 @@ module kgw_egress_sched_hold_formal
     end
   end
 
+  // Take the last entry that runs, which entry 0 follows
+  time_t last_length;
+
+  always_comb begin
+    last_length = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (entry_length[i] != '0) begin
+        last_length = entry_length[i];
+      end
+    end
+  end
+
   always_comb begin
     assume (pick_increment >= 3'd3 && pick_increment <= 3'd4);
     if (clock_count == '0) begin
@@ -103,12 +115,12 @@ module kgw_egress_sched_hold_formal
 
       // Each advance is shorter than the entry before its entry, less 16 ns
       for (int i = 0; i < ENTRIES; i++) begin
-        if (i < entry_total && entry_length[i] != '0) begin
+        if (entry_length[i] != '0) begin
           if (op[i] == 2'd1) begin
-            assume (time_t'(hold_advance) + time_t'(16) < ((i == 0) ? entry_length[entry_total - 1] : entry_length[i - 1]));
+            assume (time_t'(hold_advance) + time_t'(16) < ((i == 0) ? last_length : entry_length[i - 1]));
           end
           if (op[i] == 2'd2) begin
-            assume (time_t'(release_advance) + time_t'(16) < ((i == 0) ? entry_length[entry_total - 1] : entry_length[i - 1]));
+            assume (time_t'(release_advance) + time_t'(16) < ((i == 0) ? last_length : entry_length[i - 1]));
           end
         end
       end
