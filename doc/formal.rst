@@ -317,7 +317,9 @@ compares cover differences of up to 2,047 ns, and ``pick_now`` is free, so
 the time wraps within the proof. The harness writes one to three entries
 into bank 0, with intervals of 16 to 63 ns and the operations free, and
 restarts the schedule in the clock after reset at a cycle start up to one
-cycle before the present time. The cycle time is 16 to 64 ns, every entry
+cycle before the present time. The cycle time is 16 to 64 ns, far below
+the chapter's minimum of 125 us, so that a cycle end can fall within the
+depth. Every entry
 that runs lasts 16 ns or more (the chapter's limit on the walk is about
 10 ns per entry), and each advance is shorter than the entry before its
 entry, less 16 ns. ``hold`` takes advances of 6 to 63 ns and ``hold_short``
