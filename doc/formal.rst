@@ -37,9 +37,11 @@ missing tool all fail the task. Each task leaves its log in
 per test in ``build/properties/`` and ends with a line that counts the passed
 and failed tests. The simulator and its options are set in ``tools/``.
 
-On one core that other jobs shared, ``make formal`` took 12 minutes 57
-seconds (9 minutes 48 seconds of processor time): the 15 proof tasks one
-after the other, then the 74 tests of ``make properties``. The longest tasks
+On one core, ``make formal`` took 12 minutes 15 seconds (12 minutes 12
+seconds of processor time): the 19 proof tasks one after the other, then
+the 75 tests of ``make properties``. An earlier run, before the hold and
+give-back tasks, took 12 minutes 57 seconds (9 minutes 48 seconds of
+processor time) on a core that other jobs shared. The longest tasks
 were ``egress_sched.express`` (124 s), ``cell_fabric.ownership`` (80 s) and
 ``buf_mgr.reach`` (78 s, most of it writing the traces). An earlier run of
 the ten tasks of the cell fabric, FRER recovery and the buffer manager on
@@ -68,10 +70,9 @@ together.
 The task ``can_egress.giveback`` came after that run and took 48 s of
 processor time (98 s wall time on a shared core).
 
-The hold tasks came after that run. Run by ``make -C formal
-egress_sched.hold_reach egress_sched.hold egress_sched.hold_short`` on one
-core shared with a simulation, they took 4 s, 167 s and 114 s of processor
-time, so ``make formal`` needs about 5 minutes more than the figures above.
+Run by ``make -C formal egress_sched.hold_reach egress_sched.hold
+egress_sched.hold_short`` on one core shared with a simulation, the hold
+tasks took 4 s, 167 s and 114 s of processor time.
 
 Sizes
 -----
