@@ -28,7 +28,6 @@ fails if either fails.
    make -C formal frer          # the proofs of one unit
    make -C formal buf_mgr.admission
    make properties              # the assertions in simulation alone
-   make -C formal known         # the tasks kept for known issues
 
 A task passes only when SymbiYosys ends with ``DONE (PASS, rc=0)``. A failed
 property, an undecided induction, a time-out, an elaboration error or a
@@ -38,9 +37,11 @@ missing tool all fail the task. Each task leaves its log in
 per test in ``build/properties/`` and ends with a line that counts the passed
 and failed tests. The simulator and its options are set in ``tools/``.
 
-On one core that other jobs shared, ``make formal`` took 12 minutes 57
-seconds (9 minutes 48 seconds of processor time): the 15 proof tasks one
-after the other, then the 74 tests of ``make properties``. The longest tasks
+On one core, ``make formal`` took 12 minutes 15 seconds (12 minutes 12
+seconds of processor time): the 19 proof tasks one after the other, then
+the 75 tests of ``make properties``. An earlier run, before the hold and
+give-back tasks, took 12 minutes 57 seconds (9 minutes 48 seconds of
+processor time) on a core that other jobs shared. The longest tasks
 were ``egress_sched.express`` (124 s), ``cell_fabric.ownership`` (80 s) and
 ``buf_mgr.reach`` (78 s, most of it writing the traces). An earlier run of
 the ten tasks of the cell fabric, FRER recovery and the buffer manager on
@@ -66,11 +67,19 @@ together.
    * - ``can_egress.reach``
      - 6 s
 
+The task ``can_egress.giveback`` came after that run and took 48 s of
+processor time (98 s wall time on a shared core).
+
+Run by ``make -C formal egress_sched.hold_reach egress_sched.hold
+egress_sched.hold_short`` on one core shared with a simulation, the hold
+tasks took 4 s, 167 s and 114 s of processor time.
+
 Sizes
 -----
 
 The buffer manager, FRER recovery and CAN egress take their sizes from a
-package, not from parameters. Their job files therefore read a copy of the
+package, not from parameters, and so does the time width of the egress
+scheduler's hold tasks. Their job files therefore read a copy of the
 package (``kgw_pkg`` or ``kgw_can_egress_pkg``) with a few sizes changed, written by ``formal/common/small_pkg.sh`` into the task's
 work folder. The script stops the task if a size is not found as one plain
 ``localparam`` line, so a changed package cannot silently leave the full size
@@ -96,6 +105,10 @@ in place.
      - Gate list of 1 to 4 entries, frames in classes 0 and 1, a time
        increment of 3 ns
      - 256 entries per bank, 8 classes
+   * - Egress scheduler (gate list, hold tasks)
+     - Gate list of 1 to 3 entries of 16 to 63 ns, cycles of 16 to 64 ns,
+       12-bit times, an increment of 3 or 4 ns
+     - 256 entries per bank, 32-bit times
    * - CAN egress (one channel's queue)
      - Queue of 2 entries, IDs drawn from their three low bits
      - 32 entries, 6 channels
@@ -173,6 +186,20 @@ Proofs
      - An express start under a finite close with a gate closed
      - Cover, depth 12
      - Reached
+   * - ``egress_sched.hold``
+     - ``hold_request`` rises exactly two clocks after the time reaches a
+       set-and-hold entry's start less the hold advance, and is high after
+       every such event (advances of 6 ns or more)
+     - Bounded, depth 16
+     - No failure
+   * - ``egress_sched.hold_short``
+     - The same with advances under 6 ns
+     - Bounded, depth 16
+     - No failure
+   * - ``egress_sched.hold_reach``
+     - A checked rise on a hold event, a checked fall on a release event
+     - Cover, depth 16
+     - Both reached
    * - ``can_egress.order``
      - A later frame of a key is never offered while an earlier one is
        queued, and an entry is never given back ahead of a later frame of
@@ -183,6 +210,12 @@ Proofs
      - With the controller idle and the channel enabled, a due entry is
        offered in the same clock, or a frame no later in ID order is
      - Bounded, depth 18
+     - No failure
+   * - ``can_egress.giveback``
+     - A give-back takes an entry that is not due, launches strictly after
+       the earliest list, and is neither offered to nor held by the
+       controller
+     - Bounded, depth 20
      - No failure
    * - ``can_egress.reach``
      - The later frame offered after the earlier is done, a give-back, a
@@ -277,23 +310,48 @@ the check covers the first starts after a restart, about 12 ns of time. It
 says nothing about a cycle end, a configuration change or a time step. In a
 trial a depth of 14 took just over 4 minutes.
 
-The hold request was checked against the schedule in the same way (task
-``hold``): a rise of ``hold_request`` must come exactly in the second clock
-after the first clock whose time reached a set-and-hold entry's start less
-the hold advance, and such an event must leave it high. Because a hold
-event that falls while a restart refills the lookahead may come late, this
-task restarts near the cycle start and checks from clock 15. The bounded
-check had not finished step 15 after 9 minutes, so the task is undecided
-and is not part of ``make formal``. The task ``hold_short`` allows advances
-under 6 ns. On the earlier gate list it failed in step 15: with an advance of
-2 ns, the hold event was reached in clock 12 and the entry's start in clock
-13, the gate list held its outputs in clock 13 while it advanced to the
-entry, and ``hold_request`` rose in clock 15 instead of clock 14. The gate
-list now keeps ``hold_request`` following its events through an advance,
-and the unit test ``egress_sched/hold_short`` checks advances of one to
-three time increments. On that RTL ``hold_short`` had not finished step 15
-after 500 s, so it is undecided as well. Both tasks run with
-``make -C formal known``.
+The hold request has a harness of its own
+(``kgw_egress_sched_hold_formal``), cut to what the rule needs: the gate
+list alone, with every gate open and no swap, step or table read. The job
+file reads a copy of ``kgw_pkg`` with 12-bit times, so the wrap-safe
+compares cover differences of up to 2,047 ns, and ``pick_now`` is free, so
+the time wraps within the proof. The harness writes one to three entries
+into bank 0, with intervals of 16 to 63 ns and the operations free, and
+restarts the schedule in the clock after reset at a cycle start up to one
+cycle before the present time. The cycle time is 16 to 64 ns, far below
+the chapter's minimum of 125 us, so that a cycle end can fall within the
+depth. Every entry
+that runs lasts 16 ns or more (the chapter's limit on the walk is about
+10 ns per entry), and each advance is shorter than the entry before its
+entry, less 16 ns. ``hold`` takes advances of 6 to 63 ns and ``hold_short``
+advances under 6 ns. The time advances by a free 3 or 4 ns each clock, as it
+does at the reset increment with a fraction.
+
+The gate RAM of this task is modelled in
+``formal/egress_sched/kgw_ram_1r1w_hold.sv`` by the first four words of
+bank 0, each holding only the operation and the six low interval bits. The
+harness writes nothing else, so every read returns the word as written.
+
+The harness follows the cycle that holds the time of three clocks back and
+takes the hold and release events of that cycle and the next from the
+written entries. A rise of ``hold_request`` must come exactly in the second
+clock after the first clock whose time reached a set-and-hold entry's start
+less the hold advance, and such an event must leave it high unless a release
+event falls in the same clock. The check starts in the second clock after
+the outputs first follow the walk, because the first update after a restart
+shows the hold level of the entries passed. The cover task ``hold_reach``
+shows a checked rise on a hold event and a checked fall on a release event,
+both first in step 10.
+
+Both tasks are bounded at depth 16, so they check steps 10 to 15 at least,
+about 18 to 24 ns of time after the outputs follow the restart. That covers
+the hold and release events of the first one or two entries after a
+restart, with the time wrapping or not, but not one whole cycle of every
+schedule. The proof time grows by about 50 s per step from step 13 on, so a
+whole cycle of 64 ns (about 37 steps) is out of reach. An unbounded proof
+by PDR (``abc pdr``) on this harness, then with increments of 1 to 4 ns and
+cycles up to 255 ns, gave no result in 600 s, and a bounded check with
+``abc bmc3`` took 87 s for step 15 alone, against 49 s with Bitwuzla.
 
 CAN egress
 ~~~~~~~~~~
@@ -327,6 +385,16 @@ handover from the ports (offered, accepted, last beat, status with the
 sitting tag) to learn when each marked frame is done or given back. An
 entry stays due from its launch until it leaves the queue, however long it
 waits, and the harness keeps the marked frames' due flags in the same way.
+
+The give-back task holds the earliest list's launch time while no
+operation is applied, as the backlog does, because the queue picks its
+candidates one clock ahead. It checks every entry given back against the
+time of the clock before and the earliest list, and the two marked frames
+against the controller side. An entry is offered only while it is due, and
+due stays set, so an entry with the controller is always due and the
+not-due rule already keeps it from being given back. The deliberate bug
+that leaves the chosen flag out therefore changes no give-back, by this
+argument, and the task does not catch it.
 
 A depth of 20 lets the harness fill the queue and then give back, remove or
 re-enter entries (each operation takes five clocks), which is about four
@@ -385,6 +453,12 @@ Assertions in simulation
      - An entry given back has no later entry of its key in the queue that
        is not retired
    * - ``kgw_can_egress_chk``
+     - ``a_giveback_one``, ``a_giveback_not_due``, ``a_giveback_idle``,
+       ``a_giveback_after_earliest``
+     - A give-back takes exactly one queued entry that is not retired, not
+       due and not offered to or held by the controller, and whose launch
+       time is strictly after that of the earliest backlog list
+   * - ``kgw_can_egress_chk``
      - ``a_offer_due``
      - With the unit operational, the channel enabled and the handover
        idle, any eligible entry means a header beat is offered in that clock
@@ -436,11 +510,34 @@ same bugs break the induction, which also fails the task.
    * - ``kgw_egress_sched_select.sv``: the deadline leaves out the wire time
      - ``egress_sched.express``
      - Frame into a closed gate at step 8
+   * - ``kgw_egress_sched_gate_list.sv``: the operating hold event 1 ns late
+       (``+ 32'd1`` on ``oper_hold_event``)
+     - ``egress_sched.hold``
+     - Hold low after a hold event at step 10
+   * - ``kgw_egress_sched_gate_list.sv``: hold follows the outputs only, not
+       through an advance (``hold_follow = outputs_follow``)
+     - ``egress_sched.hold_short``
+     - Hold low after a hold event at step 10
    * - ``kgw_can_egress_queue.sv``: a new entry is placed ahead of the
        entries of its key (``<`` for ``<=`` in the probe compare)
      - ``can_egress.order``; ``a_same_key_order`` in ``idle_latency``,
        ``random`` (seeds 10, 11)
      - Later frame offered at step 11; assertion fired
+   * - ``kgw_can_egress_queue.sv``: a give-back candidate is not checked
+       against the earliest list's launch time
+     - ``can_egress.giveback``; ``a_giveback_after_earliest`` in
+       ``same_id_order``, ``backlog_limit``, ``random`` (seed 11),
+       ``burst_123``, ``burst_123_abort``, ``same_id_forward``
+     - Entry launching no later than the earliest list given back at step
+       12; assertion fired
+   * - ``kgw_can_egress_queue.sv``: a due entry may be given back (the due
+       flag left out of the candidate and victim terms)
+     - ``can_egress.giveback``
+     - Due entry given back at step 12
+   * - ``kgw_can_egress_queue.sv``: an entry with the controller may be
+       given back (the chosen flag left out of both terms)
+     - ``can_egress.giveback``
+     - Not caught at depth 20, see below
    * - ``kgw_can_egress_queue.sv``: the last eligible entry is chosen
        instead of the first
      - ``can_egress.offer``; ``a_offer_due`` in ``burst_123``,
@@ -454,13 +551,21 @@ Limits
   the same properties at full size, but only on the stimulus of the tests.
 * The egress scheduler's express rule is checked for 12 clocks after a
   restart only, with at most four entries, a 3 ns increment and no
-  configuration change or time step. Its hold timing has no passing proof.
-  In simulation it is checked by ``a_hold_advance``, which misses an error
-  smaller than one time increment and checks only a set-and-hold entry that
-  follows a rise, not one that comes with ``hold_request`` still low.
+  configuration change or time step. Its hold timing is checked for steps
+  10 to 15 after a restart, with at most three entries, cycles of at most
+  64 ns and no swap or time step, so the events of a whole cycle and of a
+  swap are not covered. In simulation it is checked by ``a_hold_advance``,
+  which misses an error smaller than one time increment and checks only a
+  set-and-hold entry that follows a rise, not one that comes with
+  ``hold_request`` still low.
 * The CAN egress proofs cover one channel's queue with 2 entries for 20 and
   18 clocks. The backlog, the intake, the six channels and the 32-entry
-  queue are checked only by the assertions and the unit testbench.
+  queue are checked only by the assertions and the unit testbench. A proof
+  of one channel with its backlog (every frame leaves once or is dropped
+  with its reason, same-ID order across queue and backlog, the give-back
+  rules) has no harness yet: it needs models of the cell headers, the links
+  and the controller beside the channel. The give-back rules are checked in
+  simulation only.
 * Launch times in the CAN egress proofs lie within 2^30 ns of the time a
   frame enters the queue. A frame that arrives later than that past its
   launch is not covered.
