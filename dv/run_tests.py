@@ -29,10 +29,20 @@ UNIT_DEFAULT_SECONDS = 10.0
 OUTPUT_GROUPS = 4
 
 # Compile the simulator's runtime library at -O2 rather than its default of -Os, so that the assertion
-# control query, which every state of a concurrent sequence makes each clock, has its helpers inlined.
-# The generated model stays at -Os, because the largest group of the top level takes much longer to
-# compile at -O2 than the top-level tests gain.
-MAKE_OPTIONS = ["OPT_GLOBAL=-O2"]
+# control query, which every state of a concurrent sequence makes each clock, has its helpers inlined
+RUNTIME_OPTIONS = ["OPT_GLOBAL=-O2"]
+
+# Optimization of the generated model, -Os unless a build is listed. -O2 nearly doubles the compile time of
+# the top level's groups. These unit testbenches are compiled at -O0, because their tests are short enough
+# that running them several times slower costs less CPU than the compiler saves. The drawn faults build with
+# the same options, so that they find the unit build's objects in the compiler cache.
+QUICK_BUILDS = ("can_egress", "cell_fabric", "eth_ingress", "host_port", "regs", "time_base", "unpacker")
+MODEL_OPTIMIZATION = {name: "-O0" for name in QUICK_BUILDS}
+
+
+def make_options(name):
+    return RUNTIME_OPTIONS + [f"OPT_FAST={MODEL_OPTIMIZATION.get(name, '-Os')}"]
+
 
 # Line and branch points of the design and the cover properties of the checkers and the testbench
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
@@ -117,11 +127,11 @@ def compiler_environment():
     return env
 
 
-def clear_other_objects(out):
+def clear_other_objects(out, options):
     """Delete objects compiled with other make options, because make would keep them and a precompiled
     header of other options fails the build."""
     stamp = out / "make_options.txt"
-    wanted = " ".join(MAKE_OPTIONS) + "\n"
+    wanted = " ".join(options) + "\n"
     if stamp.is_file() and stamp.read_text() == wanted:
         return
     for pattern in ("*.o", "*.a", "*.gch"):
@@ -133,7 +143,8 @@ def clear_other_objects(out):
 def build(name, folder, timeout, cores, coverage=False):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
-    clear_other_objects(out)
+    options = make_options(name)
+    clear_other_objects(out, options)
     command = [
         "verilator", "--binary", "--assert", "--timing", "-j", str(cores), "-Wno-fatal",
         "--top-module", "tb", "-f", str((folder / "files.f").relative_to(ROOT)),
@@ -144,7 +155,7 @@ def build(name, folder, timeout, cores, coverage=False):
     command += BUILD_OPTIONS.get(name, [])
     if coverage:
         command += COVERAGE_OPTIONS
-    for option in MAKE_OPTIONS:
+    for option in options:
         command += ["-MAKEFLAGS", option]
     start = time.time()
     code, timed_out, cpu = run_limited(command, out / "build.log", timeout, compiler_environment())
