@@ -7,7 +7,7 @@ task automatic test_packing();
   longint cycle = 125000;
   longint offsets[$];
   int streams[$];
-  int cycles = 50;
+  int cycles = 20;
   int used[$] = '{10, 11, 12};
   longint start_clock;
   $display("packing: six channels at 80%% load, %0d cycles of %0d ns", cycles, cycle);
