@@ -277,18 +277,16 @@ module kgw_can_egress_chk
         end
       end
     end
-    a_giveback_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    a_giveback_choice: assert property (@(posedge clk) disable iff (!rst_n)
       giveback[c] |-> $onehot(giveback_onehot[c]) && victim_idle)
     else $error("channel %0d gives back an entry that is busy or due", c);
 
     // The registered retired prefix equals the one of the entries
     always_comb begin
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        live_prefix[i] = 1'b1;
-        for (int j = 0; j <= i; j++) begin
-          if (queue_entries[c][j].valid && queue_entries[c][j].retired) begin
-            live_prefix[i] = 1'b0;
-          end
+        live_prefix[i] = !(queue_entries[c][i].valid && queue_entries[c][i].retired);
+        if (i > 0) begin
+          live_prefix[i] = live_prefix[i] && live_prefix[i-1];
         end
       end
     end
