@@ -55,6 +55,9 @@ def parse_endpoints(lines, name="endpoints.rpt", allow_empty=False):
     for line in lines:
         if not line.strip():
             continue
+        # gatesyn writes this line alone when no endpoint is within the slack limit
+        if allow_empty and line.strip() == "no path is found" and len([l for l in lines if l.strip()]) == 1:
+            continue
         match = re.fullmatch(pattern, line.strip())
         if not match:
             fail(f"unparsed line in {name}: {line.strip()}")
