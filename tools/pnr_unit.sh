@@ -102,6 +102,7 @@ for step in $steps; do
       (cd "$flow_dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
         OPENROAD_EXE="$(command -v $ROUTER_CMD)" WORK_HOME="$flow_dir" \
         PNR_UNIT="$unit" PNR_TOP="$top" PNR_NETLIST="$unit_dir/synth/netlist.v" PNR_MACROS="$macros" \
+        NUM_CORES="$threads" \
         DETAILED_ROUTE_ARGS="-droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 -droute_time_limit ${ROUTE_TIME:-1500}" \
         > "$flow_dir/flow.log" 2>&1)
       code=$?
