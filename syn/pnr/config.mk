@@ -25,11 +25,18 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 
 # Macro placement
-# The statistics unit has 36 register files and few cells, so it can give
-# each pin edge a channel twice as wide.
-MACRO_PLACE_HALO_stats = 10 10
-export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(PNR_UNIT)),5 5)
+export MACRO_PLACE_HALO = 5 5
 export POST_MACRO_PLACE_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_tracks.tcl)
+
+# Macro columns
+# The units below have many macros whose pins lead far into the logic. Their
+# macros stand in columns with a channel on every pin edge, and M5 keeps
+# 1 um off each pin edge, so that every pin leaves on M4.
+MACRO_COLUMN_UNITS = stats
+ifneq ($(filter $(PNR_UNIT),$(MACRO_COLUMN_UNITS)),)
+export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_place.tcl)
+export MACRO_PIN_CLEARANCE = 1.0
+endif
 
 # Power grid
 export PDN_TCL = $(abspath $(PNR_CONFIG_DIR)/pdn.tcl)

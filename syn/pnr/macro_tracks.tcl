@@ -11,6 +11,14 @@ lassign [$tracks getGridX] track_origin next_track
 set track_pitch [expr {$next_track - $track_origin}]
 set outside [ord::microns_to_dbu 0.011]
 
+# Clearance on M5 along each pin edge, none unless the unit sets it
+set clearance 0
+if {[info exists ::env(MACRO_PIN_CLEARANCE)] && $::env(MACRO_PIN_CLEARANCE) ne ""} {
+  set clearance [ord::microns_to_dbu $::env(MACRO_PIN_CLEARANCE)]
+}
+set inside [ord::microns_to_dbu 0.3]
+set m5 [[ord::get_db_tech] findLayer M5]
+
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
@@ -28,7 +36,8 @@ foreach inst [$block getInsts] {
   if {$pin_box eq ""} {
     continue
   }
-  if {[$pin_box xMin] - [$box xMin] < [$box xMax] - [$pin_box xMax]} {
+  set left_edge [expr {[$pin_box xMin] - [$box xMin] < [$box xMax] - [$pin_box xMax]}]
+  if {$left_edge} {
     set target [expr {[$box xMin] - $outside}]
   } else {
     set target [expr {[$box xMax] + $outside}]
@@ -43,4 +52,22 @@ foreach inst [$block getInsts] {
   $inst setLocation [expr {$x + $shift}] $y
   $inst setPlacementStatus $status
   puts "macro_tracks: [$inst getName] moved by $shift dbu"
+
+  # Keep M5 off the pin edge
+  # Where many pins of a macro lead far away, the router drops a via onto
+  # every pin from the one M5 track beside the edge, and the vias and M5 ends
+  # of neighbouring pins, 0.144 um apart, break the spacing rules. An M5
+  # obstruction along the edge makes each pin leave on M4 and rise to M5
+  # where the router chooses, past the obstruction.
+  if {$clearance > 0} {
+    set box [$inst getBBox]
+    if {$left_edge} {
+      set x_low [expr {[$box xMin] - $clearance}]
+      set x_high [expr {[$box xMin] + $inside}]
+    } else {
+      set x_low [expr {[$box xMax] - $inside}]
+      set x_high [expr {[$box xMax] + $clearance}]
+    }
+    odb::dbObstruction_create $block $m5 $x_low [$box yMin] $x_high [$box yMax]
+  }
 }
