@@ -32,7 +32,7 @@ export POST_MACRO_PLACE_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_tracks.tcl)
 # The units below have many macros whose pins lead far into the logic. Their
 # macros stand in columns with a channel on every pin edge, and M5 keeps
 # 1 um off each pin edge, so that every pin leaves on M4.
-MACRO_COLUMN_UNITS = stats can_ingress packer
+MACRO_COLUMN_UNITS = stats can_ingress packer buf_mgr
 ifneq ($(filter $(PNR_UNIT),$(MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_place.tcl)
 export MACRO_PIN_CLEARANCE = 1.0
@@ -44,11 +44,16 @@ export PDN_TCL = $(abspath $(PNR_CONFIG_DIR)/pdn.tcl)
 # Floorplan and placement
 # The RAMs of the buffer manager and the statistics unit take most of their
 # area, so these units get a larger core to leave channels between the macros.
-CORE_UTILIZATION_buf_mgr = 30
+CORE_UTILIZATION_buf_mgr = 25
 CORE_UTILIZATION_stats = 25
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+
+# The buffer manager has 6,614 port bits, so its core stands 10 um inside
+# the die and the pins reach their routes over a margin free of rows and
+# straps.
+CORE_MARGIN_buf_mgr = 10
+export CORE_MARGIN = $(or $(CORE_MARGIN_$(PNR_UNIT)),2)
 export PLACE_DENSITY = 0.55
 
 # Pin placement
@@ -59,6 +64,12 @@ export PLACE_PINS_ARGS = $(PLACE_PINS_ARGS_$(PNR_UNIT))
 
 # Hold margin at the fast corner
 export HOLD_SLACK_MARGIN = 10
+
+# Hold repair with a larger buffer budget after the clock tree
+HOLD_PORT_UNITS = buf_mgr
+ifneq ($(filter $(PNR_UNIT),$(HOLD_PORT_UNITS)),)
+export POST_CTS_TCL = $(abspath $(PNR_CONFIG_DIR)/hold_ports.tcl)
+endif
 
 # Sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_CONFIG_DIR)/signoff.tcl)
