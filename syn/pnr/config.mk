@@ -66,6 +66,8 @@ export PLACE_PINS_ARGS = $(PLACE_PINS_ARGS_$(PNR_UNIT))
 export HOLD_SLACK_MARGIN = 10
 
 # Hold repair with a larger buffer budget after the clock tree
+# The short paths from the buffer manager's many inputs need more hold
+# buffers than the flow's own repair adds before it stops at its limit.
 HOLD_PORT_UNITS = buf_mgr
 ifneq ($(filter $(PNR_UNIT),$(HOLD_PORT_UNITS)),)
 export POST_CTS_TCL = $(abspath $(PNR_CONFIG_DIR)/hold_ports.tcl)
