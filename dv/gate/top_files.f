@@ -8,4 +8,5 @@ dv/top/ref_model.sv
 dv/top/rx_model.sv
 dv/top/ref_host.sv
 dv/top/scoreboard.sv
+dv/top/review_cover.sv
 dv/top/tb_top.sv
