@@ -1,6 +1,6 @@
 # Layout of each unit, with the equivalence of its netlists
 
-PNR_UNITS ?= cell_fabric frer stats time_base buf_mgr regs host_port unpacker packer can_ingress eth_ingress egress_sched
+PNR_UNITS ?= cell_fabric frer stats time_base buf_mgr regs host_port unpacker packer can_ingress eth_ingress egress_sched can_egress
 PNR_THREADS ?= 4
 PNR_DIR ?= $(BUILD)/pnr
 # Steps of tools/pnr_unit.sh to run, all of them when empty
