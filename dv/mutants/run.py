@@ -62,6 +62,16 @@ def make_copy(row):
 
 
 def run_one(row, timeout, find=False):
+    # Remove each copy once its run ends, because every copy holds a whole unit build
+    try:
+        return run_copy(row, timeout, find)
+    except OSError as error:
+        return row, f"could not run: {error}", "", 0.0
+    finally:
+        shutil.rmtree(WORK / f"m{row['id']}", ignore_errors=True)
+
+
+def run_copy(row, timeout, find):
     copy, reason = make_copy(row)
     if copy is None:
         return row, reason, "", 0.0
