@@ -345,8 +345,8 @@ Limits
 ------
 
 * A container is kept to its first 64 cells. Further flits of the packet are
-  accepted and their cells are never freed. A frame of at most 1,518 bytes
-  uses 48 cells.
+  accepted and their cells are never freed. The longest container, 1,516
+  bytes, uses 48 cells.
 * Containers are processed one at a time. A container's intake waits until
   the previous container's cells are freed, but its copies may still be in
   the send queue.
