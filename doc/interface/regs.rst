@@ -460,8 +460,8 @@ Each write costs three clocks when its owner takes it in the clock it is
 offered and answers in the next clock. ``pause_request`` is then high for
 *W* + 3 *N* + 2 clocks, where *N* is the number of staged writes and *W* the
 number of clocks from the first clock of ``pause_request`` to the first clock in
-which every unit shows ``paused``. With every unit reaching ``paused`` within
-64 clocks, as the block conventions require, the longest pause is 114 clocks
+which every unit shows ``paused``. Because every unit must show ``paused``
+within 64 clocks (Table port protocol), the longest pause is 114 clocks
 (0.34 us) for 16 writes. Slower answers lengthen it clock for clock.
 
 Requests that meet
@@ -490,9 +490,11 @@ The unit sends one request at a time on the whole table bus. It holds
 ``req_valid`` and the request fields until ``req_ready`` and then waits for
 ``resp_valid``, which must come at least one clock after the request was
 taken. ``req_data`` carries the entry for a write, and ``resp_data`` the entry
-for a read. The answer to a write carries ``resp_data`` 0. A unit must keep
-``paused`` high for as long as ``pause_request`` is high once it has raised
-it, and drop it after ``pause_request`` falls.
+for a read. The answer to a write carries ``resp_data`` 0. A unit must raise
+``paused`` within 64 clocks of the first clock of ``pause_request``, keep it
+high for as long as ``pause_request`` is high, and drop it after
+``pause_request`` falls. The registers unit sets no time limit on
+``paused``, and a slower unit lengthens the pause by its extra clocks.
 
 Reset
 -----
