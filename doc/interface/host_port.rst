@@ -64,10 +64,12 @@ Messages
 --------
 
 A message is one AXI4-Stream packet, from its first beat to the beat with
-``tlast``. Beat 0 is the header word. Frame bytes follow from beat 1 in the
-byte order of the block's streams (byte ``k`` of the frame in beat
-``1 + k / 4`` at ``tdata[8j+7:8j]``, ``j = k mod 4``). ``tkeep`` is read only
-on the ``tlast`` beat. Every other beat carries four bytes, and the block
+``tlast``. A frame to send has one header word, and its frame bytes follow
+from beat 1. A received frame has four header words, and its frame bytes
+follow from beat 4. The bytes are in the byte order of the block's streams
+(byte ``k`` of the frame in beat ``h + k / 4`` at ``tdata[8j+7:8j]``,
+``j = k mod 4``, where ``h`` is the number of header words). ``tkeep`` is
+read only on the ``tlast`` beat. Every other beat carries four bytes, and the block
 drives ``tkeep`` 0xF on every beat it sends except the last beat of a
 received frame. Header fields are given as bit ranges of ``tdata``.
 
