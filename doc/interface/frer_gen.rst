@@ -73,10 +73,12 @@ counter model per stream.
    * - ``back_to_back``
      - One stream in every clock for 65,836 requests, across the wrap
    * - ``random``
-     - 40,000 requests in runs of one to four on one stream, mostly on
-       four streams, with idle clocks between runs
+     - 40,000 requests in runs of one to four on one stream. One run in
+       four uses streams 0 to 3 and the others any stream. One to three idle
+       clocks follow a third of the runs
    * - ``wrap``
-     - Two streams alternating until both wrap
+     - Streams 5 and 250 alternating for 65,540 requests each, across the
+       wrap of both counters
    * - ``reset_traffic``
      - Reset while requests flow, a request in the first clock after init,
        then random traffic

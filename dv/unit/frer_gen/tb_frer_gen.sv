@@ -149,7 +149,7 @@ module tb;
     end
   endtask
 
-  // Pairs and runs on a few streams, with idle clocks between
+  // Runs on streams 0 to 3 or on any stream
   task automatic test_random();
     int count;
     count = 0;
@@ -173,16 +173,16 @@ module tb;
     drain();
   endtask
 
-  // Counter near the wrap on several streams at once
+  // Alternate two streams until both wrap
   task automatic test_wrap();
-    for (int round = 0; round < 65540; round++) begin
+    for (int round = 0; round < 2 * (65536 + 4); round++) begin
       send(stream_t'(round % 2 == 0 ? 5 : 250));
-      if (round % 16384 == 0) begin
+      if (round % 32768 == 0) begin
         $display("  round %0d", round);
       end
     end
     drain();
-    if (model_counter[5] != 16'd32770 || model_counter[250] != 16'd32770) begin
+    if (model_counter[5] != 16'd4 || model_counter[250] != 16'd4) begin
       fail("wrap test count mismatch in the model");
     end
   endtask
