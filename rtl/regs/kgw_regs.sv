@@ -106,7 +106,7 @@ module kgw_regs
   logic [IRQ_W-1:0] irq_enable_next;
   logic [IRQ_W-1:0] irq_set;
 
-  // Protection attributes and the byte lane bits are ignored
+  // Unused inputs
   logic unused_inputs;
 
   // Table engine
@@ -128,7 +128,10 @@ module kgw_regs
   logic event_commit_error;
   logic event_stage_overflow;
 
+  // Ignore the protection bits and the byte address
   assign unused_inputs = ^{apb_pprot, apb_paddr[1:0]};
+
+  // Decode the access
   assign window = apb_paddr[15:12];
   assign offset = apb_paddr[11:2];
   assign full_strobe = apb_pstrb == 4'hF;
@@ -165,7 +168,7 @@ module kgw_regs
     endcase
   end
 
-  // Which global writes are taken
+  // Check which global writes are taken
   always_comb begin
     unique case (offset)
       REG_CONTROL: local_write_ok = !(apb_pwdata[0] && commit_busy);
@@ -178,6 +181,7 @@ module kgw_regs
     endcase
   end
 
+  // Decode the global commands
   assign command_valid = local_write && offset == REG_TABLE_COMMAND;
   assign commit_start  = local_write && offset == REG_COMMIT && apb_pwdata[0];
   assign stage_clear   = local_write && offset == REG_CONTROL && apb_pwdata[0];
@@ -249,7 +253,7 @@ module kgw_regs
     end
   end
 
-  // Window 0 has no unit behind it
+  // Tie off window 0, which has no unit
   assign windows[0].req_valid = 1'b0;
   assign windows[0].req_write = 1'b0;
   assign windows[0].req_addr = '0;
@@ -259,7 +263,7 @@ module kgw_regs
   assign window_resp_error[0] = 1'b0;
   assign window_resp_rdata[0] = '0;
 
-  // Windows past the last unit answer nothing
+  // Tie off the windows past the last unit
   for (genvar index = NUM_WINDOWS; index < 2 ** WINDOW_W; index++) begin : g_no_window
     assign window_ready[index] = 1'b0;
     assign window_resp_valid[index] = 1'b0;
@@ -267,6 +271,7 @@ module kgw_regs
     assign window_resp_rdata[index] = '0;
   end
 
+  // Connect the unit windows
   for (genvar index = 1; index < NUM_WINDOWS; index++) begin : g_window
     assign windows[index].req_valid = forward_valid_q && forward_window_q == WINDOW_W'(index);
     assign windows[index].req_write = forward_write_q;
@@ -308,6 +313,7 @@ module kgw_regs
     end
   end
 
+  // Table access and commit
   kgw_regs_table #(
       .NUM_TABLE_UNITS(NUM_TABLE_UNITS)
   ) u_table (
@@ -336,10 +342,11 @@ module kgw_regs
       .table_units(table_units)
   );
 
-  // Interrupt status, set in every clock of an event, write one to clear
+  // Decode the interrupt register writes
   assign irq_clear_write  = local_write && offset == REG_IRQ_STATUS;
   assign irq_enable_write = local_write && offset == REG_IRQ_ENABLE;
 
+  // Set status in every clock of an event and clear it on a write of one
   always_comb begin
     irq_set = '0;
     irq_set[NUM_IRQ-1:0] = irq_sources;
@@ -357,7 +364,9 @@ module kgw_regs
     irq_enable_next = irq_enable_write ? apb_pwdata[IRQ_W-1:0] : irq_enable_q;
   end
 
+  // Interrupt registers
   always_ff @(posedge clk) begin
+
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;

@@ -72,6 +72,7 @@ module kgw_regs_table
     endcase
   endfunction
 
+  // Tables written directly
   function automatic logic is_direct(input logic [TABLE_ID_W-1:0] table_id);
     return table_id inside {TABLE_CALENDAR_A, TABLE_CALENDAR_B,
                             TABLE_GATE_LIST_A, TABLE_GATE_LIST_B};
@@ -89,7 +90,7 @@ module kgw_regs_table
   logic [TABLE_DATA_W-1:0] port_data_q;
   logic pause_q;
 
-  // Port signals, padded to a power of two so that every select is in range
+  // Pad the port signals to a power of two so that every select is in range
   logic [2**UNIT_W-1:0] unit_ready;
   logic [2**UNIT_W-1:0] unit_resp_valid;
   logic [2**UNIT_W-1:0] unit_resp_error;
@@ -142,6 +143,7 @@ module kgw_regs_table
     assign unit_paused[unit] = table_units[unit].paused;
   end
 
+  // Tie off the padding ports
   for (genvar unit = NUM_TABLE_UNITS; unit < 2 ** UNIT_W; unit++) begin : g_pad
     assign unit_ready[unit] = 1'b0;
     assign unit_resp_valid[unit] = 1'b0;
@@ -149,22 +151,27 @@ module kgw_regs_table
     assign unit_resp_data[unit] = '0;
   end
 
+  // Select the port in use
   assign selected_ready = unit_ready[port_unit_q];
   assign selected_resp_valid = unit_resp_valid[port_unit_q];
   assign selected_resp_error = unit_resp_error[port_unit_q];
   assign selected_resp_data = unit_resp_data[port_unit_q];
 
+  // Check the command
   assign command_owner = owner_of(command_table);
   assign command_direct = is_direct(command_table);
   assign command_bad = !(command_code inside {CODE_READ, CODE_STAGE, CODE_DIRECT})
                        || command_owner >= 4'(NUM_TABLE_UNITS)
                        || (command_code == CODE_STAGE && command_direct)
                        || (command_code == CODE_DIRECT && !command_direct);
+
+  // Commit status
   assign stage_full = staged_count == STAGE_COUNT_W'(STAGE_DEPTH);
   assign commit_busy = commit_state_q != COMMIT_IDLE;
   assign event_commit_done = commit_state_q == COMMIT_RELEASE;
   assign event_commit_error = commit_state_q == COMMIT_RELEASE && refused_running_q != '0;
 
+  // Staging buffer
   kgw_ram_1r1w #(
       .DEPTH(STAGE_DEPTH),
       .WIDTH(ENTRY_W)
@@ -178,6 +185,7 @@ module kgw_regs_table
       .wr_data(stage_write_data)
   );
 
+  // Issue a command or stage a write once no commit runs
   assign command_issue = command_state_q == COMMAND_WAIT_COMMIT && !commit_busy
                          && pending_code_q != CODE_STAGE;
   assign stage_write = command_state_q == COMMAND_WAIT_COMMIT && !commit_busy
@@ -264,7 +272,7 @@ module kgw_regs_table
     end
   end
 
-  // Read data of the last table read
+  // Hold the data of the last table read
   always_ff @(posedge clk) begin
     if (command_state_q == COMMAND_RESPONSE && selected_resp_valid) begin
       command_rdata <= selected_resp_data;
@@ -346,7 +354,8 @@ module kgw_regs_table
     end
   end
 
-  // Drive the shared port from whichever side owns it
+  // Drive the shared port from the command or the commit
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       port_valid_q <= 1'b0;
