@@ -473,7 +473,7 @@ package can_bus_pkg;
 
   typedef class can_bus;
 
-  // One node on a bus: a traffic source, a babbler or the block's controller
+  // One node on a bus, which is a traffic source, a babbler or the block's controller
   class can_node extends can_handover_listener;
     string          name;
     can_node_kind_e kind;
@@ -762,7 +762,7 @@ package can_bus_pkg;
 
   endclass
 
-  // One bus: arbitration by ID, frame timing, error frames and load
+  // One bus, with arbitration by ID, frame timing, error frames and load
   class can_bus;
     int             channel;
     can_timing      timing;
@@ -997,7 +997,7 @@ package can_bus_pkg;
       join_none
     endfunction
 
-    // Start the traffic threads; the bus itself runs only while frames are pending
+    // Start the traffic threads. The bus itself runs only while frames are pending.
     function void start();
       started = 1'b1;
       measure_start_ns = $realtime;
@@ -1014,7 +1014,7 @@ package can_bus_pkg;
 endpackage
 // verilator lint_on ZERODLY
 
-// CAN side of the testbench: one handover interface and one bus per channel
+// CAN side of the testbench, with one handover interface and one bus per channel
 module can_bus_harness #(
     parameter int NUM_CAN = 6,
     parameter int ID_W = 29,
@@ -1100,7 +1100,7 @@ module can_bus_harness #(
     initial vif[c] = u_if;
   end
 
-  // Build one bus with its controller per channel; the test adds nodes and calls start
+  // Build one bus with its controller per channel. The test adds nodes and calls start.
   function automatic void build(int unsigned seed);
     for (int c = 0; c < NUM_CAN; c++) begin
       bus[c] = new(c, seed + 32'(c) * 32'd7919);

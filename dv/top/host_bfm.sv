@@ -1,4 +1,4 @@
-// Host models: APB4 master and host streams
+// Host models
 
 package host_types_pkg;
   timeunit 1ns; timeprecision 1ps;
@@ -121,7 +121,7 @@ interface host_if (
     pprot <= request.prot;
   endfunction
 
-  // APB master: an optional idle gap, then setup and access until pready
+  // Drive APB accesses, each after an optional idle gap
   always @(posedge clk) begin
     case (apb_state)
       APB_IDLE: begin
@@ -250,7 +250,7 @@ package host_bfm_pkg;
     bit [31:0] commit_busy_mask = 32'h1;
     bit [31:0] commit_error_mask = 32'h4;
 
-    // True once every address is set; the defaults are the chapter's
+    // Check that every address is set. The defaults are those of the registers chapter.
     function bit known();
       return select_address >= 0 && index_address >= 0 && command_address >= 0 && commit_address >= 0
              && commit_status_address >= 0 && status_address >= 0 && data_address[0] >= 0;
@@ -344,7 +344,7 @@ package host_bfm_pkg;
       end
     endtask
 
-    // Stage a write to a lookup table; ok is low when the block refuses it
+    // Stage a write to a lookup table. ok is low when the block refuses it.
     task table_stage(int table_id, int index, bit [127:0] entry, output bit ok);
       bit slverr;
       bit any_error;
@@ -378,7 +378,7 @@ package host_bfm_pkg;
       ok = !any_error;
     endtask
 
-    // Start a commit and poll until it is no longer busy; last_refused counts the writes the owners refused
+    // Start a commit and poll until it is no longer busy. last_refused counts the writes the owners refused.
     task commit(output bit ok, input int max_polls = 1000);
       bit slverr;
       bit [31:0] status;
@@ -527,7 +527,7 @@ module host_harness (
 
   initial vif = u_if;
 
-  // Build the host model; call after time zero
+  // Build the host model after time zero
   function automatic void build();
     host = new(vif);
   endfunction

@@ -640,7 +640,7 @@ module tb;
     admin_calendar[port].stream = streams;
   endtask
 
-  // Gate list and cycle of one port, then arm the change; returns the adjusted base time
+  // Write the gate list and cycle of one port, arm the change and return the adjusted base time
   task automatic set_schedule(int port, ref_gate_entry entries[$], longint cycle_time, longint base_time,
                               longint lead, longint hold_advance, longint release_advance, output longint adjusted);
     bit [31:0] status;
@@ -783,8 +783,8 @@ module tb;
     while (time_track.linear_ns < deadline) @(posedge clk);
   endtask
 
-  // Hold request against the schedule: every change in the second clock after the first clock whose time
-  // reached its event, and no other change
+  // Check the hold request against the schedule. Each change must come in the second clock after
+  // the first clock whose time reached its event, and no other change may come.
   task automatic check_hold(int port, longint from_ns, longint to_ns);
     longint times[$];
     bit levels[$];
