@@ -146,7 +146,7 @@
     return 1'b1;
   endfunction
 
-  // Serial of a frame built by host_payload; -1 for any other frame
+  // Serial of a frame built by host_payload, or -1 for any other frame
   function automatic int host_serial_of(const ref byte unsigned data[$]);
     bit [47:0] destination;
     if (data.size() < 12) return -1;
@@ -264,7 +264,7 @@
     end
   endfunction
 
-  // Receive a frame on a port; to_host says whether the block must deliver it to the host
+  // Receive a frame on a port. to_host says whether the block must deliver it to the host.
   function automatic void host_rx_drive(int port, bit preemptable, kgw_ref_host_pkg::host_bytes_t data, bit to_host);
     kgw_ref_host_pkg::ref_host_received driven = new();
     driven.port = port;
@@ -275,7 +275,7 @@
     host_rx_to_host[port][preemptable].push_back(to_host);
   endfunction
 
-  // Every host frame on the ports against the model: lane, bytes, class order and its timestamp report
+  // Check every host frame on the ports against the model (lane, bytes, class order and timestamp report)
   function automatic void host_check_ports(bit allow_other = 1'b0);
     int last_serial[PORTS][8];
     int seen = 0;
@@ -445,7 +445,8 @@
     $display("tb: host drop counters of both ports compared");
   endtask
 
-  // What still moves on the host port and the Ethernet ports; empty once all has been quiet for quiet_clocks
+  // Describe what still moves on the host port and the Ethernet ports, or nothing once all has been
+  // quiet for quiet_clocks
   function automatic string host_busy(int quiet_clocks);
     string busy = "";
     if (time_track.clock - host_out_last_take <= quiet_clocks) busy = {busy, " host_out"};
@@ -464,7 +465,7 @@
     return busy;
   endfunction
 
-  // Wait until host_out and the ports have been quiet for a while; not being quiet by the limit is an error
+  // Wait until host_out and the ports have been quiet for a while, and fail if they are not by the limit
   task automatic host_drain(int quiet_clocks = 3000, int limit_clocks = 400000);
     longint start = time_track.clock;
     string busy = host_busy(quiet_clocks);

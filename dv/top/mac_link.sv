@@ -598,7 +598,7 @@ package eth_link_pkg;
 
   typedef class eth_port;
 
-  // One direction of a link: delay, loss, duplication, MAC errors and outages
+  // One direction of a link, with delay, loss, duplication, MAC errors and outages
   class eth_link extends eth_sink;
     string       name;
     real         delay_ns;
@@ -694,7 +694,7 @@ package eth_link_pkg;
     endfunction
   endclass
 
-  // One port: frames the block sends, rebuilt from the wire, and frames driven into it
+  // One port, with the frames the block sends rebuilt from the wire and the frames driven into it
   class eth_port extends eth_port_listener;
     int                  index;
     string               name;
@@ -902,13 +902,13 @@ package eth_link_pkg;
       auto_rows[fields.frame] = fields;
     endfunction
 
-    // Expected fields from the reference model for one frame number; once one is given,
-    // every frame of the capture needs one
+    // Expected fields from the reference model for one frame number. Once one is given, every
+    // frame of the capture needs one.
     function void expect_fields(frame_fields fields);
       model_rows[fields.frame] = fields;
     endfunction
 
-    // Close the capture and check it with tshark; returns the script's status
+    // Close the capture, check it with tshark and return the script's status
     function int finish_capture();
       if (pcap == null) begin
         $display("ERROR %s: no capture was started", name);
@@ -943,7 +943,7 @@ package eth_link_pkg;
 
 endpackage
 
-// Ethernet side of the testbench: one port interface and model per port
+// Ethernet side of the testbench, with one port interface and model per port
 module eth_harness #(
     parameter int NUM_PORTS = 2
 ) (
@@ -1022,7 +1022,7 @@ module eth_harness #(
     initial vif[p] = u_if;
   end
 
-  // Build the port models; call after time zero
+  // Build the port models after time zero
   function automatic void build();
     for (int p = 0; p < NUM_PORTS; p++) begin
       port[p] = new(p, vif[p]);

@@ -140,7 +140,7 @@ package kgw_ref_host_pkg;
       return (data.size() + HOST_CELL_BYTES - 1) / HOST_CELL_BYTES;
     endfunction
 
-    // Beats of the message; a header with tlast carries no frame
+    // Beats of the message. A header with tlast carries no frame.
     function void beats(ref bit [31:0] words[$], ref bit [3:0] keeps[$], ref bit lasts[$]);
       bit [31:0] frame_words[$];
       bit [3:0] keep;
@@ -269,8 +269,8 @@ package kgw_ref_host_pkg;
       return 0;
     endfunction
 
-    // Take one frame from the host: copies for the ports, or drops and drop reports. The message that holds
-    // the first tlast after reset is discarded without a count or a report.
+    // Take one frame from the host and make its copies for the ports, or its drops and drop reports.
+    // The message that holds the first tlast after reset is discarded without a count or a report.
     function int send(ref_host_frame frame, bit resynchronizing = 1'b0);
       int reason;
       if (resynchronizing) begin
