@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Decode a capture with tshark and compare VLAN, R-TAG and PTP fields with an expected list.
-
-The expected list is a CSV file with the columns
-frame,vid,pcp,sequence,ethertype,ptp_type,ptp_sequence. An empty cell means
-that the field must be absent from the frame. The ethertype column is the
-EtherType after the last tag. Exits 0 when every frame matches, 1 on a
-mismatch and 2 when the check cannot run.
-"""
+"""Capture field check"""
 
 import argparse
 import csv
@@ -115,6 +108,8 @@ def decode(tshark, capture, fields):
     return decoded
 
 
+# Read the expected list, a CSV file with the columns of COLUMNS. An empty cell means that the
+# field must be absent from the frame, and ethertype is the EtherType after the last tag.
 def read_expected(path):
     with open(path, newline="") as handle:
         reader = csv.DictReader(handle)
@@ -129,6 +124,7 @@ def read_expected(path):
     return rows
 
 
+# Exit 0 when every frame matches, 1 on a mismatch and 2 when the check cannot run
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("capture", type=pathlib.Path, help="pcap file written by the testbench")

@@ -155,7 +155,7 @@ package pcap_pkg;
     int ptp_type = ABSENT;
     int ptp_sequence = ABSENT;
 
-    // Reads the fields by byte offset: 802.1Q tag at 12, R-TAG after it, PTP header after the last tag
+    // Read the fields by byte offset (802.1Q tag at 12, R-TAG after it, PTP header after the last tag)
     function void parse(byte unsigned data[$]);
       int offset = 12;
       int type_value;
@@ -224,7 +224,7 @@ package pcap_pkg;
     endfunction
   endclass
 
-  // Runs the tshark check and returns its exit status: 0 match, 1 mismatch, 2 could not run
+  // Run the tshark check and return its exit status (0 match, 1 mismatch, 2 could not run)
   function automatic int decode_status(string pcap_path, string expected_path);
     string command;
     command = $sformatf("python3 dv/top/decode_pcap.py %s %s", pcap_path, expected_path);
@@ -233,7 +233,7 @@ package pcap_pkg;
     return $system(command);
   endfunction
 
-  // Runs the tshark check; any exit status but 0 is a failure
+  // Run the tshark check and fail on any exit status but 0
   function automatic int decode_check(string pcap_path, string expected_path);
     int status;
     status = decode_status(pcap_path, expected_path);

@@ -1,4 +1,4 @@
-// Receive path environment: pin monitor, configuration and checks
+// Receive path environment
 
 localparam bit [15:0] WINDOW_ETH_INGRESS[PORTS] = '{16'h8000, 16'h9000};
 localparam bit [15:0] WINDOW_UNPACKER = 16'hA000;
@@ -83,7 +83,7 @@ always @(posedge clk) begin
   end
 end
 
-// Collect the beats of one receive interface; after a reset everything up to the first tlast is discarded
+// Collect the beats of one receive interface. After a reset, everything up to the first tlast is discarded.
 function automatic void rx_lane(int p, int lane);
   logic valid = lane ? eth_rx_preempt_tvalid[p] : eth_rx_express_tvalid[p];
   logic ready = lane ? eth_rx_preempt_tready[p] : eth_rx_express_tready[p];
@@ -210,7 +210,7 @@ task automatic rx_start_buses(real nominal_bps = 1.0e6, real data_bps = 8.0e6);
   end
 endtask
 
-// One CAN record with random payload; the channel field is the source channel
+// One CAN record with random payload. The channel field is the source channel.
 function automatic ref_frame rx_record(int source_channel, bit [28:0] id, bit ide, bit fdf, bit [3:0] dlc);
   ref_frame frame = new();
   frame.channel = source_channel;
