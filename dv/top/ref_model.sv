@@ -83,7 +83,7 @@ package kgw_ref_pkg;
     return {4'b0, destination, vid};
   endfunction
 
-  // Slot of a key in one way: bits 8:0 or 20:12 of CRC-32 or CRC-32C, narrowed for 128-entry ways
+  // Slot of a key in one way, from bits 8:0 or 20:12 of CRC-32 or CRC-32C, narrowed for 128-entry ways
   function automatic int way_slot(bit [63:0] key, int way, int slot_bits);
     bit [31:0] crc = crc_step(32'hFFFF_FFFF, key, (way < 2) ? POLY_CRC32 : POLY_CRC32C);
     bit [31:0] field = (way % 2 == 0) ? crc : (crc >> 12);
@@ -386,7 +386,7 @@ package kgw_ref_pkg;
       while (bytes.size() < MIN_FRAME_BYTES) bytes.push_back(8'h00);
     endfunction
 
-    // Header fields of a frame seen on a port; returns 0 when it is no container
+    // Header fields of a frame seen on a port, or 0 when it is no container
     function bit parse(const ref byte_queue_t data);
       if (data.size() < CONTAINER_HEADER_BYTES) return 1'b0;
       if (get16(data, 12) != TPID_VLAN || get16(data, 16) != ETHERTYPE_RTAG
@@ -582,7 +582,7 @@ package kgw_ref_pkg;
     endfunction
   endclass
 
-  // CAN egress of locally forwarded frames: one ID-ordered store per destination channel
+  // CAN egress of locally forwarded frames, with one ID-ordered store per destination channel
   class ref_forward_entry;
     ref_frame frame;
     int       destination;
@@ -595,7 +595,7 @@ package kgw_ref_pkg;
     bit       delivered;
   endclass
 
-  // CAN egress for local forwards: a 32-entry queue per channel and a backlog up to its limit behind it
+  // CAN egress for local forwards, with a 32-entry queue per channel and a backlog up to its limit behind it
   class ref_can_egress;
     localparam int QUEUE_ENTRIES = 32;
 
@@ -605,8 +605,8 @@ package kgw_ref_pkg;
     int               dropped[NUM_CAN];
     int               arrivals;
 
-    // A frame reaches the queue at most this long after its handover or its refill; later frames are not yet
-    // known there
+    // A frame reaches the queue at most this long after its handover or its refill. Later frames are not yet
+    // known there.
     longint           arrival_max_ns = 3000;
 
     // Time of the latest status, which is when a backlog frame takes the freed entry
@@ -635,7 +635,7 @@ package kgw_ref_pkg;
       end
     endfunction
 
-    // One copy per destination of an accepted frame; returns the channels whose copy is dropped
+    // Make one copy per destination of an accepted frame and return the channels whose copy is dropped
     function bit [5:0] forward(ref_frame frame);
       bit [5:0] drops = '0;
       for (int c = 0; c < NUM_CAN; c++) begin
@@ -715,8 +715,8 @@ package kgw_ref_pkg;
       return held[channel][found];
     endfunction
 
-    // Status of a handed-over frame: done leaves the queue and a backlog frame takes its entry, abort competes
-    // again
+    // Status of a handed-over frame. A done frame leaves the queue and a backlog frame takes its entry,
+    // and an aborted frame competes again.
     function void status(ref_forward_entry entry, bit done);
       entry.in_controller = 1'b0;
       if (!done) return;

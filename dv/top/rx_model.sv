@@ -57,7 +57,7 @@ package kgw_rx_pkg;
     FRER_ROGUE = 2
   } frer_verdict_e;
 
-  // Wrap-safe 32-bit comparison: now is at or after target
+  // Wrap-safe test that now is at or after target
   function automatic bit time_reached(bit [31:0] now, bit [31:0] target);
     bit [31:0] difference = now - target;
     return !difference[31];
@@ -280,7 +280,7 @@ package kgw_rx_pkg;
       free_cells++;
     endfunction
 
-    // Cells of one frame; returns 0 and frees what it got when one is refused
+    // Take the cells of one frame, or return 0 and free those taken when one is refused
     function bit allocate_frame(int account, int cells, ref int kinds[$]);
       kinds.delete();
       for (int i = 0; i < cells; i++) begin
@@ -1005,7 +1005,7 @@ package kgw_rx_pkg;
       return found;
     endfunction
 
-    // Place a frame in the backlog by the list rules; 0 when no list can take it. The filter entry of the
+    // Place a frame in the backlog by the list rules, or return 0 when no list can take it. The filter entry of the
     // frame's hash holds it behind the latest launch of its hash once a frame of its own key or of a second key
     // has joined since the count was last zero.
     function bit join_backlog(int c, rx_tx_entry entry, bit given_back);
@@ -1061,7 +1061,8 @@ package kgw_rx_pkg;
       queue[c].push_back(entry);
     endfunction
 
-    // CAN egress intake of one copy: late count, then queue, or backlog below its limit, or a free queue entry
+    // Take in one copy at CAN egress. A late copy is counted, and the others go to the queue, to the
+    // backlog below its limit or to a free queue entry.
     function void enqueue(rx_tx_entry copy, longint window_clocks);
       int c = copy.channel;
       rx_tx_entry last;
@@ -1096,7 +1097,7 @@ package kgw_rx_pkg;
           return;
         end
 
-        // No list or no room in the backlog: a free queue entry takes the frame unless the filter holds it
+        // Without a list or room in the backlog, a free queue entry takes the frame unless the filter holds it
         if (queue[c].size() < QUEUE_ENTRIES && !held_back) begin
           enter_queue(c, copy, copy.certain_clock + 1);
           return;
@@ -1147,8 +1148,8 @@ package kgw_rx_pkg;
       backlog[c].delete(index);
     endfunction
 
-    // Queue entry given back for the earliest list: not due, not in the controller, launching strictly after
-    // that list and the last queued entry of its key; the highest key is taken
+    // Queue entry given back for the earliest list. It must not be due or in the controller, and must launch
+    // strictly after that list and the last queued entry of its key. The highest key is taken.
     function int give_back_choice(int c, bit [31:0] list_launch);
       int best = -1;
       foreach (queue[c][i]) begin
@@ -1193,7 +1194,7 @@ package kgw_rx_pkg;
     endfunction
 
     // Lowest eligible queue entry in ID order and arrival order. sure_only takes only frames surely arrived and
-    // settled in the queue; otherwise backlog frames count too.
+    // settled in the queue, and backlog frames count too without it.
     function rx_tx_entry first_eligible(int c, bit sure_only, rx_tx_entry except = null);
       rx_tx_entry best;
       foreach (queue[c][i]) begin
@@ -1263,8 +1264,8 @@ package kgw_rx_pkg;
       end
     endfunction
 
-    // The block offered a frame that the backlog rules still keep in the backlog: report it, then move it
-    // into the queue and give an entry back so that the model follows the block
+    // Report a frame that the block offered while the backlog rules still keep it in the backlog, then move
+    // it into the queue and give an entry back so that the model follows the block
     function void take_into_queue(int c, rx_tx_entry entry);
       queue_resyncs++;
       error($sformatf("channel %0d offers %s, which the backlog rules keep in the backlog until an entry frees", c,
@@ -1422,8 +1423,6 @@ package kgw_rx_pkg;
       end
     endfunction
 
-    // Latest clock for an offer: within one clock of the launch on an idle channel, within one clock of the
-    // status that freed the channel, and for a frame due on arrival, by the end of its arrival window
     // Count a long container whose copies for one channel are all sent, and a copy sent while another channel
     // dropped the same container's copy above its backlog limit
     function void note_sent(int c, rx_tx_entry entry);
@@ -1440,6 +1439,8 @@ package kgw_rx_pkg;
       end
     endfunction
 
+    // Latest clock for an offer. It is within one clock of the launch on an idle channel, within one clock
+    // of the status that freed the channel, and for a frame due on arrival, by the end of its arrival window.
     function void check_offer_time(int c, rx_tx_entry entry, longint now_ns, bit first);
       longint ready = idle_since[c] + 1;
       longint expected;
@@ -1501,8 +1502,8 @@ package kgw_rx_pkg;
       return pairs;
     endfunction
 
-    // Deterministic CAN egress: how every delivered frame was timed, and same-ID order. Returns the frames
-    // offered after their bound.
+    // Report how every delivered frame of deterministic CAN egress was timed and check same-ID order.
+    // The result is the number of frames offered after their bound.
     function int acceptance(string label, output int frames, output int at_launch, output int pairs);
       int timing[4];
       int late_offers = 0;

@@ -46,7 +46,7 @@ package kgw_scoreboard_pkg;
       return linear_ns - longint'(32'(linear_ns[31:0] - time_ns));
     endfunction
 
-    // First clock whose time has reached time_ns; -1 when it lies outside the ring
+    // First clock whose time has reached time_ns, or -1 when it lies outside the ring
     function longint first_clock_at(longint time_ns);
       longint k = clock;
       if (ring[k % TIME_RING] < time_ns) return -1;
@@ -290,13 +290,13 @@ package kgw_scoreboard_pkg;
       end
     endfunction
 
-    // Forward step within a cycle: slots due in the skipped time fire at the new time
+    // Fire the slots due in the time that a forward step within a cycle skips, at the new time
     function void late_slots(longint from_ns, longint to_ns);
       late_from.push_back(from_ns);
       late_to.push_back(to_ns);
     endfunction
 
-    // Restart of a port's counter after a long step: the first cycle at or after new_ns + lead starts it, and
+    // Restart a port's counter after a long step. The first cycle at or after new_ns + lead starts it, and
     // slots not yet fired before it never fire. Slot records at or after it are forgotten, because a backward
     // step runs those container times again.
     function void restart(int port, longint old_ns, longint new_ns);
@@ -324,8 +324,8 @@ package kgw_scoreboard_pkg;
       $display("scoreboard: port %0d restarts at the cycle starting %0d ns", port, first_start);
     endfunction
 
-    // Slot whose container the egress drops as oversize: the packer builds it from the records that were
-    // certainly eligible, so the test keeps the stream's frames away from the firing time
+    // Slot whose container the egress drops as oversize. The packer builds it from the records that were
+    // certainly eligible, so the test keeps the stream's frames away from the firing time.
     function void slot_dropped(int stream, longint container_time);
       int eligible[NUM_CAN];
       ref_selection selection;
@@ -386,7 +386,7 @@ package kgw_scoreboard_pkg;
       end
     endfunction
 
-    // Open window of class tc around a time: returns 0 when the gate is closed then
+    // Open window of class tc around a time, or 0 when the gate is closed then
     function bit window_at(int port, int tc, longint time_ns, output longint open_ns, output longint close_ns);
       gate_span_t spans_list[$];
       int at = -1;
@@ -453,13 +453,13 @@ package kgw_scoreboard_pkg;
       return $sformatf("%0d@%0d", stream, container_time);
     endfunction
 
-    // Same frame in the model and in a container: the channel, ID and timestamp name it
+    // Match a frame of the model with one in a container by channel, ID and timestamp
     function bit same_frame(ref_frame model, ref_frame seen);
       return model.channel == seen.channel && model.id == seen.id && model.ide == seen.ide
              && model.timestamp == seen.timestamp;
     endfunction
 
-    // Eligible prefix of each queue: certain records, plus uncertain ones the container shows were taken
+    // Eligible prefix of each queue, with the certain records and the uncertain ones the container shows were taken
     function void eligible_counts(int stream, longint fire_ns, ref_container seen, output int eligible[NUM_CAN],
                                   output int uncertain);
       uncertain = 0;
@@ -522,7 +522,7 @@ package kgw_scoreboard_pkg;
       last_express[frame.port] = frame;
     endfunction
 
-    // First copy of a slot: check the slot is the next one due and predict the container
+    // Check that the first copy of a slot is the next one due, and predict the container
     function bit open_slot(ref_container seen, kgw_tx_frame frame, string key);
       kgw_slot_record slot = new();
       int eligible[NUM_CAN];
@@ -553,7 +553,7 @@ package kgw_scoreboard_pkg;
       eligible_counts(s, fire_ns, seen, eligible, uncertain);
       ambiguous_taken += uncertain;
 
-      // Ages are taken at the firing time; the clock before the sequence request is not seen at the ports
+      // Take ages at the firing time, because the clock before the sequence request is not seen at the ports
       slot.selection = packer.select(s, fire_ns, eligible);
       foreach (slot.selection.expired[i]) begin
         counters.count_stream(s, DROP_EXPIRED);
@@ -650,7 +650,7 @@ package kgw_scoreboard_pkg;
         return;
       end
 
-      // Guard band: the frame ends on the wire before the gate closes
+      // Check the guard band, so that the frame ends on the wire before the gate closes
       guard_checked++;
       if (close_ns >= 0 && frame.offer_ns + wire_ns(frame.data.size(), byte_time) > close_ns) begin
         error($sformatf("port %0d container of stream %0d offered at %0d ns runs past the close at %0d ns", p,
@@ -659,7 +659,7 @@ package kgw_scoreboard_pkg;
         review_fits_before_swap_close++;
       end
 
-      // Reference: gate opening or container time, or the previous container's last word in the window
+      // Reference time, the gate opening or container time or the previous container's last word in the window
       reference_ns = (slot.container_time > open_ns) ? slot.container_time : open_ns;
       reference_clock = time_track.first_clock_at(reference_ns);
       shared = last_express[p] != null && last_express[p].last_ns >= open_ns;
