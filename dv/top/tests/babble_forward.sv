@@ -1,4 +1,4 @@
-// Forwarding from one source to a blocked and a free channel
+// Forwarding beside a blocked channel
 
 task automatic test_babble_forward();
   int free_channels[$] = '{0, 2, 3, 4, 5};

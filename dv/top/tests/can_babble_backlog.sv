@@ -1,4 +1,4 @@
-// A channel held by a babbling node beside a healthy channel of the same stream
+// Babbling node beside a healthy channel
 
 task automatic test_can_babble_backlog();
   int stream = 82;

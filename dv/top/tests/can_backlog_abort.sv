@@ -1,4 +1,4 @@
-// A full container on a channel whose controller waits for the bus and aborts frames
+// Full container with bus waits and aborts
 
 task automatic test_can_backlog_abort();
   int stream = 86;
@@ -40,7 +40,7 @@ task automatic test_can_backlog_abort();
            rx.aborts_seen[channel], rx.queue[channel].size(), rx.backlog[channel].size());
   rx_drain(3_000_000);
 
-  // One transmission per frame: each copy delivered once, and as many frames on the bus from the controller
+  // Check one transmission per frame, with each copy delivered once and as many frames on the bus from the controller
   foreach (rx.delivered[channel][i]) begin
     int serial = rx.delivered[channel][i].serial;
     if (seen.exists(serial)) repeats++;

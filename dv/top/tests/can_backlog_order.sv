@@ -1,4 +1,4 @@
-// One container of 123 records for one channel
+// Full container on one channel
 
 localparam int BACKLOG_RECORDS = 123;
 localparam int CAN_EGRESS_BACKLOG_LIMIT_0 = 'h008;

@@ -1,4 +1,4 @@
-// Due frames ahead of held later launches
+// Due frames first
 
 localparam longint DUE_FIRST_FORWARD_WINDOW_NS = 3000;
 

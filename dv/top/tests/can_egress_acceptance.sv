@@ -1,4 +1,4 @@
-// Deterministic CAN egress over the receive path traffic and a full container
+// Deterministic CAN egress
 
 task automatic test_can_egress_acceptance();
   int streams[$] = '{40, 41, 42, 80};
