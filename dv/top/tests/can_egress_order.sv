@@ -1,4 +1,4 @@
-// CAN egress order, aborts and stale statuses on one channel
+// CAN egress order and aborts
 
 task automatic test_can_egress_order();
   int stream = 70;

@@ -1,4 +1,4 @@
-// Launch times already past on arrival, and container times out of the wrap-safe range
+// Late and out-of-range launch times
 
 task automatic late_send(int stream, bit [15:0] sequence_number, longint container_time, bit [28:0] ids[$]);
   ref_frame records[$];
@@ -8,7 +8,7 @@ task automatic late_send(int stream, bit [15:0] sequence_number, longint contain
   rx_send(sequence_number % 2, container.bytes);
 endtask
 
-// Start a node added to a bus that already runs; start_ns is its delay from now and stop_ns an absolute time
+// Start a node added to a bus that already runs. start_ns is its delay from now and stop_ns an absolute time.
 task automatic run_node(can_node node);
   fork
     node.run();

@@ -1,4 +1,4 @@
-// One ID from a local forward and from streams of different latency behind a full backlog
+// One ID from several sources
 
 task automatic test_can_same_id_mix();
   int streams[$] = '{83, 84, 85};
@@ -27,7 +27,7 @@ task automatic test_can_same_id_mix();
     due_first_feed_forwards();
   join_none
 
-  // The full container; record r of every 0x123 is its source order
+  // Send the full container, in which record r of every 0x123 gives its source order
   start_ns = rx_linear;
   full_launch = start_ns + 600_000;
   records.delete();

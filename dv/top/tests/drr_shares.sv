@@ -1,4 +1,4 @@
-// Byte-deficit round robin over six channels at the record limit
+// Deficit round robin shares
 
 task automatic test_drr_shares();
   ref_stream entry;

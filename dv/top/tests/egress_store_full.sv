@@ -1,4 +1,4 @@
-// CAN egress queue and backlog filled to the backlog limit
+// Full CAN egress store
 
 // Hand over frames on channel 0 for channel 4, IDs from a fixed shuffle with repeats
 task automatic fill_store(int count, int first);
@@ -36,7 +36,7 @@ task automatic test_egress_store_full();
   u_can.bus[4].start();
   u_can.vif[4].tx_buffers = 0;
 
-  // Fill the queue of 32 and the backlog to its limit of 96, then two more: the 129th and a lower ID after it
+  // Fill the queue of 32 and the backlog to its limit of 96, then add the 129th and a lower ID after it
   fill_store(128, 0);
   wait_ns(5000);
   check_held(4);

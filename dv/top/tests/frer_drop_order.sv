@@ -1,4 +1,4 @@
-// A copy dropped after the recovery checks never marks its number as seen
+// Drops after the recovery checks
 
 task automatic rx_send_pair(ref_container container, int first_port, longint gap_ns = 5000);
   rx_send(first_port, container.bytes);
