@@ -1,4 +1,4 @@
-// Redundant delivery over two lossy links with an outage across the sequence wrap
+// Redundant delivery over lossy links
 
 task automatic test_frer_links();
   int streams[$] = '{50, 51};
@@ -26,7 +26,7 @@ task automatic test_frer_links();
     links[p].destination = u_eth.port[p];
   end
 
-  // Containers alternate between the streams every 25 us; container k leaves at start_ns + 25 us x k
+  // Alternate the containers between the streams every 25 us, so container k leaves at start_ns + 25 us x k
   start_ns = rx_linear + 20000;
   sim_offset = $realtime - real'(rx_linear);
   links[1].add_outage(sim_offset + start_ns + 20 * 25000 - 1000, sim_offset + start_ns + 70 * 25000 - 1000);

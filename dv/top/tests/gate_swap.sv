@@ -1,4 +1,4 @@
-// Gate-list and calendar swap at a programmed base time
+// Gate-list and calendar swap
 
 task automatic test_gate_swap();
   ref_stream entry;

@@ -40,7 +40,8 @@ task automatic test_host_bulk();
   $display("host_bulk: %0d host frames at one beat per clock, with faults, then account refusals", frames);
   host_bring_up();
 
-  // Classes: port A sends 5 express and 6 preemptable, limits class 2 to 200 bytes; port B sends 3 express
+  // Set the classes. Port A sends 5 express and 6 preemptable and limits class 2 to 200 bytes, and port B
+  // sends 3 express.
   host_set_class(0, 5, 1'b1);
   host_set_class(0, 6, 1'b0);
   host_set_class(0, 2, 1'b0, 200);

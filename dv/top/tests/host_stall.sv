@@ -1,6 +1,6 @@
-// Stalled host_out under scheduled and CAN traffic
+// Stalled host output
 
-// Frames for the host while host_out stalls: those delivered keep their order, the others are counted
+// Check the frames for the host while host_out stalls. Those delivered keep their order, and the others are counted.
 task automatic host_check_received_subset();
   int next_index[PORTS][2];
   int delivered[PORTS];

@@ -317,7 +317,7 @@ task automatic irq_host_out_stall(bit stall);
   host.vif.out_stall_percent = stall ? 100 : 0;
 endtask
 
-// One event of a source, made at the ports; each task waits until a counter shows the event
+// Make one event of a source at the ports. Each task waits until a counter shows the event.
 task automatic irq_fire(int b);
   longint count_before;
   longint count_after;
@@ -718,8 +718,8 @@ task automatic irq_meet(int b);
 endtask
 
 // Start one event of bit 0 or 16. With place_clear, queue a clear of the bit so that its PREADY comes
-// clear_after clocks after the event was started; return the clock the bit was set in and the clear's PREADY
-// clock. Without it, return the start clock and the clocks from it to the set.
+// clear_after clocks after the event was started, and return the clock the bit was set in and the clear's
+// PREADY clock. Without it, return the start clock and the clocks from it to the set.
 task automatic irq_meet_event(int b, longint apb_delay, longint clear_after, bit place_clear, output longint first,
                               output longint second);
   bit [IRQ_BITS-1:0] mask = IRQ_BITS'(1) << b;

@@ -1,4 +1,4 @@
-// Table commits and gate-list swaps under full traffic
+// Live table and gate-list changes
 
 task automatic test_live_change();
   ref_stream entry;
