@@ -25,7 +25,7 @@ task automatic hand_over(int channel, bit [28:0] id, bit ide, bit fdf, bit [3:0]
   u_can.bus[channel].controller.on_receive(make_can_frame(channel, id, ide, fdf, dlc));
 endtask
 
-// Stop every traffic node of every bus; the controllers keep running
+// Stop every traffic node of every bus while the controllers keep running
 task automatic stop_traffic();
   for (int c = 0; c < CHANNELS; c++) begin
     foreach (u_can.bus[c].nodes[i]) begin
@@ -153,7 +153,7 @@ task automatic check_held(int channel);
            status[23:16], queued, backlog);
 endtask
 
-// Transmit counters of every channel against the model: frames out, queue-full drops, no late frame
+// Check the transmit counters of every channel against the model (frames out, queue-full drops, no late frame)
 task automatic check_forward_counters();
   bit [31:0] value;
   for (int c = 0; c < CHANNELS; c++) begin

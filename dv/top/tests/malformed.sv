@@ -1,4 +1,4 @@
-// Malformed containers from the ingress cases
+// Malformed containers
 
 function automatic bit rx_same_bytes(byte unsigned a[$], byte unsigned b[$]);
   if (a.size() != b.size()) return 1'b0;

@@ -1,4 +1,4 @@
-// Containers above their class's maximum length
+// Oversize containers
 
 task automatic test_oversize();
   ref_gate_entry entries[$];

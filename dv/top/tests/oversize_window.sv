@@ -1,4 +1,4 @@
-// Container longer than every window of its class
+// Container longer than every window
 
 task automatic test_oversize_window();
   ref_gate_entry entries[$];

@@ -1,4 +1,4 @@
-// Record arrivals at every clock offset around a slot's dequeue
+// Record arrivals around a dequeue
 
 task automatic test_queue_race();
   ref_stream entry;

@@ -1,4 +1,4 @@
-// One container per slot per port for replicated streams
+// Replicated streams, once per slot
 
 task automatic test_replicated_once();
   ref_stream entry;
