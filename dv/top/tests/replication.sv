@@ -23,7 +23,7 @@ task automatic test_replication();
   add_exact_rule(2, 1'b1, 29'h1234567, stream_action(2));
   table_commit();
 
-  // Both ports share cycle and base time; port B opens its window for the copy at the same offsets
+  // Share the cycle and base time between the ports. Port B opens its window for the copy at the same offsets.
   base = time_track.linear_ns + 100000;
   begin
     longint none[$];

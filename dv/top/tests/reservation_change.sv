@@ -96,7 +96,8 @@ task automatic test_reservation_change();
   check_nothing_left(streams, cycle + lead + sb.intake_max_ns);
   check_counters(streams);
 
-  // Recount once idle: every cell free, no usage left, the pool equal to the free cells less the reservations
+  // Recount once idle. Every cell must be free with no usage left, and the pool must equal the free cells less
+  // the reservations.
   check_cells_full("reservation_change");
   foreach (reservation[account]) begin
     read_account(account, reserved_usage, shared_usage, cells);

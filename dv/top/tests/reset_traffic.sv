@@ -1,4 +1,4 @@
-// Reset in mid-traffic, then an access on every port in the first clock after the sweep
+// Reset in mid-traffic
 
 // Nothing is accepted or offered while the block is in reset or in its sweep
 task automatic watch_quiet(int clocks);

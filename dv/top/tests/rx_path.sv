@@ -1,6 +1,6 @@
 // Receive path from both ports to the CAN channels
 
-// Bring the block up for a receive test: no transmit schedule runs, so the ports send nothing
+// Bring the block up for a receive test, with no transmit schedule, so the ports send nothing
 task automatic rx_bring_up(real nominal_bps = 2.0e6, real data_bps = 8.0e6);
   bring_up();
   rx_start();

@@ -1,4 +1,4 @@
-// Reset in the middle of received containers, then traffic in the first clock after the sweep
+// Reset during received containers
 
 localparam int UNPACKER_STATUS = 'h000;
 

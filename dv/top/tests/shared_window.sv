@@ -1,4 +1,4 @@
-// Several containers in one window, 512 slots in a long cycle
+// Several containers in one window
 
 task automatic test_shared_window();
   ref_stream entry;
