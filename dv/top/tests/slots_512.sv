@@ -1,4 +1,4 @@
-// 512 slots in four shared windows of a long cycle
+// 512 slots in shared windows
 
 task automatic test_slots_512();
   ref_stream entry;

@@ -1,4 +1,4 @@
-// Swap whose new list closes class 7 and opens with set and hold
+// Swap that closes class 7
 
 task automatic test_swap_close();
   ref_gate_entry old_list[$];

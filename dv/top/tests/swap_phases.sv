@@ -1,4 +1,4 @@
-// Gate-list swaps armed at several phases of the running cycle
+// Gate-list swaps at several phases
 
 task automatic test_swap_phases();
   ref_gate_entry list_one[$];

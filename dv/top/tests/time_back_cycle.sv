@@ -1,4 +1,4 @@
-// Backward step longer than a cycle after a slot's container was built
+// Backward step longer than a cycle
 
 task automatic test_time_back_cycle();
   ref_gate_entry entries[$];

@@ -1,4 +1,4 @@
-// Backward time steps inside a cycle and longer than a cycle
+// Backward time steps
 
 // Gate list with class 7 at 20 to 40 us and 115 us to the cycle end, held, and three slots in it
 function automatic void step_list(ref ref_gate_entry entries[$]);

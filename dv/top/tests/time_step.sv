@@ -1,4 +1,4 @@
-// Late launch times and a forward time step under redundant traffic
+// Time step under redundant traffic
 
 
 task automatic test_time_step();
@@ -27,7 +27,7 @@ task automatic test_time_step();
   end
   $display("time_step: %0d late frames so far", rx.late_count);
 
-  // Duplicate pairs every 10 us on both streams, port B 3 us behind port A; the step lands between two pairs
+  // Send duplicate pairs every 10 us on both streams, port B 3 us behind port A, so the step lands between two pairs
   start_ns = rx_linear + 20000;
   target = start_ns + 10 * 10000 + 7000;
   reg_write(WINDOW_TIME, TIME_STEP_TARGET_LOW / 4, target[31:0]);
