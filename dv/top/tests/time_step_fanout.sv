@@ -1,4 +1,4 @@
-// Time steps while copies sit in the unpacker, the cell fabric, the backlog and the queue
+// Time steps during fan-out
 
 // Arm a time step for a linear target time
 task automatic fanout_arm(longint target, longint step_ns);
@@ -27,8 +27,8 @@ typedef enum int {
   FANOUT_SENDING
 } fanout_placement_e;
 
-// One container of 123 records for every channel (738 copies); the step lands while the unpacker makes the
-// copies, after all of them wait in the queues and backlogs, or after the first frames have gone
+// Send one container of 123 records for every channel (738 copies) and step the time while the unpacker
+// makes the copies, after all of them wait in the queues and backlogs, or after the first frames have gone
 task automatic fanout_phase(int stream, bit [15:0] sequence_number, fanout_placement_e placement, longint step_ns);
   bit [28:0] ids[$] = '{29'h0A0, 29'h123, 29'h3C0, 29'h055, 29'h7F0, 29'h1ABCDE5, 29'h200, 29'h201};
   longint launch_after_ns = 300_000;
