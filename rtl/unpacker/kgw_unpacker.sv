@@ -57,11 +57,11 @@ module kgw_unpacker
   flit_t flit_in;
 
   // Map RAM port
-  logic map_en;
-  logic map_we;
+  logic map_enable;
+  logic map_write;
   logic [STREAM_W-1:0] map_addr;
-  map_entry_t map_wdata;
-  map_entry_t map_rdata;
+  map_entry_t map_write_data;
+  map_entry_t map_read_data;
   logic table_accept;
   logic table_in_range;
   logic table_resp_read;
@@ -116,6 +116,7 @@ module kgw_unpacker
   logic [31:0] copies_sent;
   logic [31:0] copies_refused;
 
+  // End init after the map sweep
   assign init_done = state != UNPACK_INIT;
 
   // Take container flits on the scheduled lane only
@@ -161,7 +162,7 @@ module kgw_unpacker
         end
 
         UNPACK_LOOKUP_WAIT: begin
-          map <= map_rdata;
+          map <= map_read_data;
           state <= UNPACK_CHECK;
         end
 
@@ -227,6 +228,7 @@ module kgw_unpacker
     end
   end
 
+  // Start the check and emit passes
   assign check_start = (state == UNPACK_LOOKUP) && !tables.pause_request;
   assign stream_start = check_start || ((state == UNPACK_RESTART) && stream_idle);
   assign emit_start = (state == UNPACK_RESTART) && stream_idle;
@@ -239,39 +241,42 @@ module kgw_unpacker
   assign tables.req_ready = init_done && !(state == UNPACK_LOOKUP && !tables.pause_request) && !tables.resp_valid;
   assign table_accept = tables.req_valid && tables.req_ready;
 
+  // Share the map RAM between the sweep, the lookup and table accesses
   always_comb begin
-    map_en = 1'b0;
-    map_we = 1'b0;
+    map_enable = 1'b0;
+    map_write = 1'b0;
     map_addr = container.stream;
-    map_wdata = '0;
+    map_write_data = '0;
     if (state == UNPACK_INIT) begin
-      map_en = 1'b1;
-      map_we = 1'b1;
+      map_enable = 1'b1;
+      map_write = 1'b1;
       map_addr = sweep_index;
     end else if (state == UNPACK_LOOKUP) begin
-      map_en = !tables.pause_request;
+      map_enable = !tables.pause_request;
     end else if (table_accept && table_in_range) begin
-      map_en = 1'b1;
-      map_we = tables.req_write;
+      map_enable = 1'b1;
+      map_write = tables.req_write;
       map_addr = tables.req_index[STREAM_W-1:0];
-      map_wdata.mask = tables.req_data[NUM_CAN-1:0];
-      map_wdata.enable = tables.req_data[8];
-      map_wdata.latency = tables.req_data[63:32];
+      map_write_data.mask = tables.req_data[NUM_CAN-1:0];
+      map_write_data.enable = tables.req_data[8];
+      map_write_data.latency = tables.req_data[63:32];
     end
   end
 
+  // Map RAM
   kgw_ram_sp #(
       .DEPTH(NUM_STREAMS),
       .WIDTH(MAP_W)
   ) u_map (
       .clk(clk),
-      .en(map_en),
-      .we(map_we),
+      .en(map_enable),
+      .we(map_write),
       .addr(map_addr),
-      .wdata(map_wdata),
-      .rdata(map_rdata)
+      .wdata(map_write_data),
+      .rdata(map_read_data)
   );
 
+  // Answer table requests and report the pause
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tables.resp_valid <= 1'b0;
@@ -286,12 +291,13 @@ module kgw_unpacker
     end
   end
 
+  // Return the entry of a table read
   always_comb begin
     tables.resp_data = '0;
     if (table_resp_read) begin
-      tables.resp_data[NUM_CAN-1:0] = map_rdata.mask;
-      tables.resp_data[8] = map_rdata.enable;
-      tables.resp_data[63:32] = map_rdata.latency;
+      tables.resp_data[NUM_CAN-1:0] = map_read_data.mask;
+      tables.resp_data[8] = map_read_data.enable;
+      tables.resp_data[63:32] = map_read_data.latency;
     end
   end
 
@@ -343,6 +349,7 @@ module kgw_unpacker
       .record_header(record_header)
   );
 
+  // Fan-out
   kgw_unpacker_fanout u_fanout (
       .clk(clk),
       .rst_n(rst_n),
@@ -378,10 +385,11 @@ module kgw_unpacker
       .idle(fanout_idle)
   );
 
+  // Tie off the best-effort lane
   assign fabric_out.valid[VC_BEST_EFFORT] = 1'b0;
   assign fabric_out.flit[VC_BEST_EFFORT] = '0;
 
-  // Launch time in the free-running count, from the time at the start of the first pass
+  // Compute the launch time in the free-running count
   kgw_unpacker_launch u_launch (
       .clk(clk),
       .rst_n(rst_n),
@@ -396,13 +404,15 @@ module kgw_unpacker
       .launch_time(launch_time)
   );
 
-  // Share the free port, refused copies first unless a container free is already offered
+  // Share the free port, refused copies first. A container free that is already
+  // offered stays on the port until it is taken, to keep the request stable.
   assign fanout_selected = fanout_free_valid && !container_free_held;
   assign container_free = (state == UNPACK_FREE) && (free_index != cell_count) && !fanout_selected;
   assign buffer.free_valid = fanout_selected || container_free;
   assign buffer.free_handle = fanout_selected ? fanout_free_handle : handles[free_index[INDEX_W-2:0]];
   assign fanout_free_ready = buffer.free_ready && fanout_selected;
 
+  // Note a container free left waiting
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       container_free_held <= 1'b0;
@@ -411,6 +421,7 @@ module kgw_unpacker
     end
   end
 
+  // Tie off the unused link ports
   assign buffer.link_write_valid = 1'b0;
   assign buffer.link_write_handle = '0;
   assign buffer.link_write_next = '0;
@@ -446,6 +457,7 @@ module kgw_unpacker
     end
   end
 
+  // Count sent and refused copies
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refused_second <= 1'b0;
@@ -460,6 +472,7 @@ module kgw_unpacker
     end
   end
 
+  // Statistics queue
   kgw_fifo #(
       .WIDTH($bits(stat_event_t)),
       .DEPTH(STAT_DEPTH)
@@ -499,9 +512,12 @@ module kgw_unpacker
     end
   end
 
+  // Take one register access at a time
   assign csr.req_ready = operational && !csr.resp_valid;
 
+  // Unused inputs and fields
   logic unused_time;
+
   assign unused_time = ^{time_bus.fraction, time_bus.seconds, time_bus.nanos, time_bus.step_valid,
                          time_bus.step_offset, stat_count, flit_in.endpoint,
                          container.reserved, container.sequence_number, container.rx_time};

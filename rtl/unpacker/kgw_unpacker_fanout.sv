@@ -117,6 +117,7 @@ module kgw_unpacker_fanout
     if (work_part == 2'd0) cell_data[15:13] = channel;
   end
 
+  // Issue a cell while the pending queue has room for two more
   assign issue = work_valid && (!alloc_valid || alloc_ready) && (pending_count <= PENDING_COUNT_W'(PENDING_DEPTH - 2));
   assign finishing = issue && (work_part == work_last_part) && ((work_mask & ~(NUM_CAN'(1) << channel)) == '0);
   assign record_ready = !work_valid || finishing;
@@ -188,6 +189,7 @@ module kgw_unpacker_fanout
       .count(pending_count)
   );
 
+  // Allocation answers
   kgw_fifo #(
       .WIDTH($bits(answer_t)),
       .DEPTH(PENDING_DEPTH)
@@ -211,6 +213,7 @@ module kgw_unpacker_fanout
   assign take_answer = answer_valid && pending_valid && !freeing && !reporting &&
                        (answer_head.ok ? (write_valid && write_ready) : (!pending_head.last || copy_refused || send_in_ready));
 
+  // Queue a copy whose cells were all granted
   assign send_in_valid = take_answer && pending_head.last && answer_head.ok && !copy_refused;
   assign send_in.desc = pending_head.desc;
   assign send_in.last_part = pending_head.part;
@@ -220,6 +223,7 @@ module kgw_unpacker_fanout
   end
   assign copy_sent = send_in_valid;
 
+  // Track the cells of the copy in progress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       copy_refused <= 1'b0;
@@ -261,6 +265,7 @@ module kgw_unpacker_fanout
         end
       end
 
+      // Report the refused copy once its cells are freed
       if (reporting && !freeing && refused_ready) begin
         reporting <= 1'b0;
       end
@@ -298,6 +303,7 @@ module kgw_unpacker_fanout
   assign flit.desc = send_head.desc;
   assign send_pop = flit_valid && flit_ready && (flit_part == send_head.last_part);
 
+  // Step through the cells of the copy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flit_part <= '0;
@@ -306,9 +312,12 @@ module kgw_unpacker_fanout
     end
   end
 
+  // Report idle once no copy is in progress
   assign idle = !work_valid && !alloc_valid && !pending_valid && !answer_valid && !freeing && !reporting && !send_valid;
 
+  // Unused status
   logic unused_status;
+
   assign unused_status = ^{pending_in_ready, answer_in_ready, answer_count, send_count};
 
 endmodule

@@ -38,7 +38,8 @@ module kgw_unpacker_launch
   assign low_sum = {2'b00, container_time[TIME_W-1:0]} + {2'b00, latency} + {2'b00, ~linear_held[TIME_W-1:0]} +
                    (TIME_W + 2)'(1);
 
-  // The held time and the container time stay put until the next container
+  // Finish the sum and the range check over two more clocks. The inputs are
+  // not held here because they stay put until the next container.
   always_ff @(posedge clk) begin
     if (start) begin
       low <= low_sum[TIME_W-1:0];
@@ -54,9 +55,11 @@ module kgw_unpacker_launch
     end
   end
 
+  // Stage valids
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       low_valid <= 1'b0;
+
       high_valid <= 1'b0;
       done <= 1'b0;
     end else begin

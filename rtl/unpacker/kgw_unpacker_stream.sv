@@ -44,6 +44,7 @@ module kgw_unpacker_stream
   logic shift_in;
   logic flush;
 
+  // Load a read while the answer queue has room for it
   assign read_accept = read_valid && read_ready;
   assign load_read = !flush && (!read_valid || read_ready) && (issued < num_cells) &&
                      (32'(fifo_count) + 32'(in_flight) + 32'(read_valid) < FIFO_DEPTH - 1);
@@ -105,6 +106,7 @@ module kgw_unpacker_stream
   assign fifo_pop = flush ? fifo_out_valid : (shift_in && !past_end);
   assign window_valid = filled == 2'd2;
 
+  // Fill and advance the window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       filled <= '0;
@@ -131,9 +133,12 @@ module kgw_unpacker_stream
     end
   end
 
+  // Unused ready
   logic unused_ready;
   assign unused_ready = fifo_in_ready;
 
-  assign idle = !read_valid && (in_flight == '0) && !flush;
+  // Report idle once no read is left
+  assign idle
+ = !read_valid && (in_flight == '0) && !flush;
 
 endmodule

@@ -61,7 +61,8 @@ module kgw_unpacker_walk
   logic [CELL_BITS-1:0] shifted;
   logic last_part;
 
-  // Locate the record in the window
+  // Locate the record in the window. Records start at word 10, after the
+  // 40 header bytes.
   assign start_word = WORD_W'(10) + WORD_W'(position[10:2]);
   assign target_index = start_word[WORD_W-1:3] + INDEX_W'(part);
   assign shift = start_word[2:0];
@@ -78,13 +79,17 @@ module kgw_unpacker_walk
   assign header_length_word = window_low[7*32+:32];
   assign field_bytes = {header_length_word[2:0], header_length_word[15:8]};
   assign expected_length = FRAME_LEN_W'(field_bytes) + FRAME_LEN_W'(CONTAINER_PREFIX_BYTES + CONTAINER_HEADER_BYTES);
+
+  // Check the length, allowing a container padded to 60 bytes
   assign length_ok = (header_length_word[7:3] == '0) && (field_bytes <= 11'(CONTAINER_MAX_RECORD_BYTES)) &&
                      (field_bytes[1:0] == 2'd0) &&
                      ((frame_length == expected_length) ||
                       ((frame_length == FRAME_LEN_W'(MIN_FRAME_BYTES)) && (expected_length < FRAME_LEN_W'(MIN_FRAME_BYTES))));
 
+  // Find the last cell of the record
   assign last_part = (RECORD_LEN_W'({part, 5'd0}) + RECORD_LEN_W'(32)) >= ((part == 2'd0) ? RECORD_LEN_W'(length_byte) : length_held);
 
+  // Advance the window up to the record
   always_comb begin
     advance = 1'b0;
     if (window_valid && (window_index < target_index)) begin
@@ -206,7 +211,9 @@ module kgw_unpacker_walk
     end
   end
 
+  // Unused fields
   logic unused_bits;
+
   assign unused_bits = ^{word0[31:24], word0[19:13], word0[8], header_version_word[23:8], header_length_word[31:16]};
 
 endmodule
