@@ -180,13 +180,15 @@ module kgw_egress_sched
   cell_t preempt_read_handle;
   logic stat_load;
 
+  // Take the low half of the time
   assign now = time_bus.linear_ns[TIME_W-1:0];
 
   // First-word handshakes of tagged frames, for the host's timestamp reports
   assign timestamp_valid = {preempt_timestamp, express_timestamp};
   assign timestamp_tag = {preempt_tag, express_tag};
 
-  // Nothing to clear, because descriptor slots are handed out fresh before any is recycled
+  // End init at once. Nothing needs clearing because descriptor slots are
+  // handed out fresh before any is recycled.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       init_done <= 1'b0;
@@ -195,6 +197,7 @@ module kgw_egress_sched
     end
   end
 
+  // Registers and tables
   kgw_egress_sched_regs #(
     .PORT(PORT)
   ) u_regs (
@@ -240,6 +243,7 @@ module kgw_egress_sched
     .preempt_tag(preempt_tag)
   );
 
+  // Cycle timer
   kgw_egress_sched_timer u_timer (
     .clk(clk),
     .rst_n(rst_n),
@@ -273,7 +277,7 @@ module kgw_egress_sched
     .restart_count(restart_count)
   );
 
-  // Class windows of the armed list, in force from its swap
+  // Detect the swap to the armed list
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       change_armed_before <= 1'b0;
@@ -284,6 +288,7 @@ module kgw_egress_sched
 
   assign change_taken = change_armed_before && !change_armed;
 
+  // Class windows of the armed list, in force from its swap
   kgw_egress_sched_window u_window (
     .clk(clk),
     .rst_n(rst_n),
@@ -310,6 +315,7 @@ module kgw_egress_sched
   assign cycle.next_base_time = next_base_time;
   assign cycle.restart = restart_pulse;
 
+  // Gate list
   kgw_egress_sched_gate_list u_gate_list (
     .clk(clk),
     .rst_n(rst_n),
@@ -352,12 +358,14 @@ module kgw_egress_sched
     .current_bank(current_bank)
   );
 
+  // Collect the class length limits
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
       max_length[tc] = tc_config[tc].max_length;
     end
   end
 
+  // Class queues
   kgw_egress_sched_queues #(
     .PORT(PORT)
   ) u_queues (
@@ -388,6 +396,7 @@ module kgw_egress_sched
     .slots_in_use(slots_in_use)
   );
 
+  // Head frame staging
   assign stage_cell_valid = read_resp_valid && read_resp_tag.reader == READER_STAGE;
 
   kgw_egress_sched_stage u_stage (
@@ -423,12 +432,14 @@ module kgw_egress_sched
     .wire_time(wire_time)
   );
 
+  // Count a class as empty once its staged frame is gone too
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
       queue_empty[tc] = queue_count[tc] == '0 && !stage_occupied[tc];
     end
   end
 
+  // Frame selection
   kgw_egress_sched_select #(
     .PORT(PORT)
   ) u_select (
@@ -460,6 +471,7 @@ module kgw_egress_sched
     .stat_ready(select_stat_ready)
   );
 
+  // Transmit engines
   kgw_egress_sched_tx u_express (
     .clk(clk),
     .rst_n(rst_n),
@@ -526,6 +538,7 @@ module kgw_egress_sched
     .timestamp_tag(preempt_tag)
   );
 
+  // Head drop walker
   kgw_egress_sched_drop u_drop (
     .clk(clk),
     .rst_n(rst_n),
@@ -543,15 +556,15 @@ module kgw_egress_sched
     .free_grant(free_req_grant[FREE_DROP])
   );
 
-  // The second cell's read goes out in the clock a frame is chosen, one clock ahead of the engine
-  // The cell count of each staged frame is registered with its descriptor, so only the select of
-  // the chosen class lies behind the pick.
+  // Issue the second cell's read in the clock a frame is chosen, a clock ahead of the
+  // engine. The staged cell count is registered to keep this path short.
   assign start_second = staged_cells[chosen_tc] > 8'd1;
   assign read_req_valid[0] = express_read_valid || (start_express && start_second);
   assign read_req_handle[0] = start_express ? staged_next[chosen_tc] : express_read_handle;
   assign read_req_valid[1] = preempt_read_valid || (start_preempt && start_second);
   assign read_req_handle[1] = start_preempt ? staged_next[chosen_tc] : preempt_read_handle;
 
+  // Route staging and intake to the cell access
   assign link_req_valid[LINK_STAGE] = stage_link_valid;
   assign link_req_handle[LINK_STAGE] = stage_link_handle;
   assign read_req_valid[2] = stage_read_valid;
@@ -560,6 +573,7 @@ module kgw_egress_sched
   assign free_req_handle[FREE_INTAKE] = intake_free_handle;
   assign intake_free_ready = free_req_grant[FREE_INTAKE];
 
+  // Cell access
   kgw_egress_sched_cells u_cells (
     .clk(clk),
     .rst_n(rst_n),
@@ -605,7 +619,7 @@ module kgw_egress_sched
   assign buffer.link_read_valid = 1'b0;
   assign buffer.link_read_handle = '0;
 
-  // Send statistics, selection events first, held while the collector stalls
+  // Send statistics, selection events first
   assign stat_load = (select_stat_valid || intake_stat_valid) && (!stat.valid || stat.ready);
   assign select_stat_ready = stat_load;
   assign intake_stat_ready = stat_load && !select_stat_valid;
@@ -620,6 +634,7 @@ module kgw_egress_sched
     end
   end
 
+  // Hold the event while the collector stalls
   always_ff @(posedge clk) begin
     if (stat_load) begin
       stat.event_data <= select_stat_valid ? select_stat_event : intake_stat_event;

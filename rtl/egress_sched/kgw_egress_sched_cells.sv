@@ -1,4 +1,4 @@
-// Egress cell access: link RAM, buffer reads and frees
+// Egress cell access
 
 module kgw_egress_sched_cells
   import kgw_pkg::*;
@@ -42,11 +42,11 @@ module kgw_egress_sched_cells
   output logic [$clog2(READ_TAG_DEPTH+1)-1:0] reads_outstanding
 );
 
-  logic link_ram_en;
-  logic link_ram_we;
+  logic link_ram_enable;
+  logic link_ram_write;
   cell_t link_ram_addr;
-  cell_t link_ram_wdata;
-  cell_t link_ram_rdata;
+  cell_t link_ram_write_data;
+  cell_t link_ram_read_data;
   logic [3:0] link_granted;
 
   logic read_load;
@@ -60,7 +60,7 @@ module kgw_egress_sched_cells
   logic [3:0] free_pick;
 
   // Grant the link RAM to engine reads, the class write, staging, then the drop walker.
-  // The write goes ahead of staging so that staging never reads a pointer that is still waiting to be written.
+  // The write goes ahead of staging so that staging never reads a pointer still to be written.
   always_comb begin
     link_req_grant = '0;
     link_write_ready = 1'b0;
@@ -77,8 +77,9 @@ module kgw_egress_sched_cells
     end
   end
 
-  assign link_ram_en = (|link_req_grant) || link_write_ready;
-  assign link_ram_we = link_write_ready;
+  // Link RAM port
+  assign link_ram_enable = (|link_req_grant) || link_write_ready;
+  assign link_ram_write = link_write_ready;
 
   always_comb begin
     link_ram_addr = link_write_handle;
@@ -89,20 +90,21 @@ module kgw_egress_sched_cells
     end
   end
 
-  assign link_ram_wdata = link_write_next;
+  assign link_ram_write_data = link_write_next;
 
   kgw_ram_sp #(
     .DEPTH(NUM_CELLS),
     .WIDTH(CELL_W)
   ) u_links (
     .clk(clk),
-    .en(link_ram_en),
-    .we(link_ram_we),
+    .en(link_ram_enable),
+    .we(link_ram_write),
     .addr(link_ram_addr),
-    .wdata(link_ram_wdata),
-    .rdata(link_ram_rdata)
+    .wdata(link_ram_write_data),
+    .rdata(link_ram_read_data)
   );
 
+  // Answer link reads a clock later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_granted <= '0;
@@ -112,7 +114,7 @@ module kgw_egress_sched_cells
   end
 
   assign link_resp_valid = link_granted;
-  assign link_resp_next = link_ram_rdata;
+  assign link_resp_next = link_ram_read_data;
 
   // Grant buffer reads to express, preemptable, then staging
   always_comb begin
@@ -126,9 +128,11 @@ module kgw_egress_sched_cells
     end
   end
 
+  // Load a read while the tag queue has room
   assign read_load = (|read_pick) && tag_in_ready && (!buf_read_valid || buf_read_ready);
   assign read_req_grant = read_load ? read_pick : '0;
 
+  // Tag the read with its reader
   always_comb begin
     read_tag_new.reader = READER_STAGE;
     read_tag_new.tc = read_req_tc;
@@ -142,6 +146,7 @@ module kgw_egress_sched_cells
     end
   end
 
+  // Buffer read request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buf_read_valid <= 1'b0;
@@ -174,6 +179,7 @@ module kgw_egress_sched_cells
     .count(reads_outstanding)
   );
 
+  // Return answers with their tags
   assign read_resp_valid = buf_read_resp_valid && tag_out_valid;
   assign read_resp_tag = tag_out;
   assign read_resp_data = buf_read_resp_data;
@@ -188,9 +194,11 @@ module kgw_egress_sched_cells
     end
   end
 
+  // Load a free once the port is clear
   assign free_load = (|free_pick) && (!buf_free_valid || buf_free_ready);
   assign free_req_grant = free_load ? free_pick : '0;
 
+  // Buffer free request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buf_free_valid <= 1'b0;

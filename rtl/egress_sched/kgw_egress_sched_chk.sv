@@ -97,11 +97,9 @@ module kgw_egress_sched_chk
   a_preempt_open: assert property (@(posedge clk) disable iff (!rst_n) start_preempt |-> gate_state[chosen_tc] && !express_mask[chosen_tc]);
   a_one_start: assert property (@(posedge clk) disable iff (!rst_n) !(start_express && start_preempt));
 
-  // An express frame ends before its gate closes
-  // The end of the last express frame of each class is kept. A gate's state falls in the second
-  // clock after the first clock whose time reached the close, so the close is at or before the
-  // time of two clocks back, and a frame that ends later surely ran past it. A time step moves
-  // the close against the kept ends, so it voids them and the check rests for three clocks.
+  // An express frame ends before its gate closes. The gate falls two clocks after its close
+  // is reached, so the end of each class's last frame is compared with the time of two clocks
+  // back. A time step voids the kept ends, and the check rests for three clocks.
   time_t [NUM_TC-1:0] express_end;
   logic [NUM_TC-1:0] express_live;
   logic [NUM_TC-1:0] gate_before;
@@ -139,13 +137,11 @@ module kgw_egress_sched_chk
                 $sampled(express_end[tc]), $sampled(now_two_before));
   end
 
-  // Hold rises exactly the hold advance before its entry
-  // A rise of hold_request and the start of an entry both show in the second clock after the first
-  // clock whose time reached them. A rise shown in clock r and a set-and-hold entry shown in clock s
-  // therefore agree with an advance A only if now(s-2) - now(r-3) > A and now(s-3) - now(r-2) < A.
-  // A swap in that clock turns the admin advance into the operating one, so either is taken. After a
-  // time step the skipped events fire late, while the walk catches up, so a step voids a waiting
-  // rise and the check rests until the gate list has settled and shown its outputs for four clocks.
+  // Hold rises exactly the hold advance A before its entry. Both show two clocks after their
+  // time is reached, so a rise in clock r and its entry in clock s must meet
+  // now(s-2) - now(r-3) > A > now(s-3) - now(r-2). Either bank's advance is taken in a swap
+  // clock. A time step voids a waiting rise until the gate list has settled and shown its
+  // outputs for four clocks, because skipped events fire late while the walk catches up.
   gate_op_e entry_op[512];
   logic [8:0] shown_entry;
   logic shown_known;

@@ -25,6 +25,7 @@ module kgw_egress_sched_divider
   assign partial = {remainder, quotient[LINEAR_W-1]};
   assign trial = partial - {1'b0, divisor_held};
 
+  // Count the steps
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;
@@ -45,6 +46,7 @@ module kgw_egress_sched_divider
     end
   end
 
+  // Subtract where the divisor fits
   always_ff @(posedge clk) begin
     if (start && !busy) begin
       quotient <= dividend;

@@ -30,6 +30,7 @@ module kgw_egress_sched_drop
   logic [7:0] left;
   logic unused_fields;
 
+  // Unused fields
   assign unused_fields = ^{start_desc.container_time, start_desc.from_host, start_desc.timestamp_request,
                            start_desc.timestamp_tag, start_desc.stream, start_desc.best_effort};
 
@@ -39,6 +40,7 @@ module kgw_egress_sched_drop
   assign free_valid = busy && (left == 8'd1 || following_known);
   assign free_handle = current;
 
+  // Walk state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;
@@ -63,6 +65,7 @@ module kgw_egress_sched_drop
     end
   end
 
+  // Step to the next cell after each free
   always_ff @(posedge clk) begin
     if (start) begin
       current <= start_desc.head;

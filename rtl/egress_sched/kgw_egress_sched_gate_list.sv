@@ -106,9 +106,9 @@ module kgw_egress_sched_gate_list
   logic scan_data;
   logic scan_push;
 
-  logic [GATE_ENTRY_W-1:0] ram_rd_data;
-  logic ram_rd_en;
-  logic [8:0] ram_rd_addr;
+  logic [GATE_ENTRY_W-1:0] ram_read_data;
+  logic ram_read_enable;
+  logic [8:0] ram_read_addr;
   logic table_read_pending;
 
   // Decoded entry, registered
@@ -142,9 +142,11 @@ module kgw_egress_sched_gate_list
   logic [NUM_TC-1:0] entry_gates;
   gate_op_e entry_op;
 
+  // Freeze the scan during a step, restart or rebuild
   assign freeze = step_pending || restarting || rebuild;
   assign flush = (swap_near_rise || flush_pending) && !freeze;
 
+  // Keep a flush that arrives during a freeze
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_pending <= 1'b0;
@@ -161,14 +163,15 @@ module kgw_egress_sched_gate_list
     .WIDTH(GATE_ENTRY_W)
   ) u_entries (
     .clk(clk),
-    .rd_en(ram_rd_en),
-    .rd_addr(ram_rd_addr),
-    .rd_data(ram_rd_data),
+    .rd_en(ram_read_enable),
+    .rd_addr(ram_read_addr),
+    .rd_data(ram_read_data),
     .wr_en(entry_write),
     .wr_addr(entry_write_addr),
     .wr_data(entry_write_data)
   );
 
+  // Count the filled slots
   always_comb begin
     valid_count = '0;
     for (int slot = 0; slot < DEPTH; slot++) begin
@@ -183,19 +186,21 @@ module kgw_egress_sched_gate_list
 
   // Let the window walker read when neither the scanner nor a table read does
   assign walk_read_grant = walk_read && !scan_issue && !entry_read;
-  assign walk_read_data = ram_rd_data[39:0];
+  assign walk_read_data = ram_read_data[39:0];
 
-  assign ram_rd_en = scan_issue || entry_read || walk_read_grant;
+  // Share the read port
+  assign ram_read_enable = scan_issue || entry_read || walk_read_grant;
   always_comb begin
     if (scan_issue) begin
-      ram_rd_addr = {scan_bank, scan_index};
+      ram_read_addr = {scan_bank, scan_index};
     end else if (entry_read) begin
-      ram_rd_addr = entry_read_addr;
+      ram_read_addr = entry_read_addr;
     end else begin
-      ram_rd_addr = walk_read_addr;
+      ram_read_addr = walk_read_addr;
     end
   end
 
+  // Answer table reads a clock later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_read_pending <= 1'b0;
@@ -205,20 +210,21 @@ module kgw_egress_sched_gate_list
   end
 
   assign entry_read_valid = table_read_pending;
-  assign entry_read_data = ram_rd_data;
+  assign entry_read_data = ram_read_data;
 
   // Per-bank schedule values for the entry being scanned
   assign scan_admin = scan_bank == admin_bank;
 
-  assign interval = ram_rd_data[31:0];
-  assign entry_gates = ram_rd_data[39:32];
-  assign entry_op = gate_op_e'(ram_rd_data[41:40]);
-  // Register the time left in the cycle, both event times and both next cycle ends a clock
-  // ahead, so the entry meets at most one adder per result. The scan start, cycle end and the
-  // values of the scanned bank are stable from the read to the push. The event times and
-  // next cycle ends are kept for both banks, with the bank compare of the same clock, and
-  // picked after the register, so the wide fan-out of the compare does not lie in front of
-  // their carry chains.
+
+  // Entry fields
+  assign interval = ram_read_data[31:0];
+  assign entry_gates = ram_read_data[39:32];
+  assign entry_op = gate_op_e'(ram_read_data[41:40]);
+
+  // Register the time left, the event times and the next cycle ends of both banks a clock
+  // ahead, so each result meets one adder, and pick the bank after the register to keep the
+  // compare off the carry chains. The scan start, cycle end and bank values hold from the
+  // read to the push.
   always_ff @(posedge clk) begin
     remaining <= scan_cycle_end - scan_start;
     admin_release_event <= scan_start - admin_release_advance;
@@ -233,6 +239,7 @@ module kgw_egress_sched_gate_list
     start_less_swap <= scan_start - swap_time;
   end
 
+  // Clip the entry at the cycle end
   assign raw_end = scan_start + interval;
   assign raw_less_swap = interval + start_less_swap;
   assign overshoot = interval - remaining;
@@ -257,11 +264,9 @@ module kgw_egress_sched_gate_list
     end
   end
 
-  // Cut at the adjusted base time in the push stage
-  // The compare of the decoded end with the swap time is made in the decode stage, the raw end
-  // as the interval plus the scan start less the swap time, registered at the read. swap_near
-  // rises at least three clocks after the timer writes the adjusted base time, so the swap time
-  // read a clock before the decode equals the one held at the push whenever the cut is taken.
+  // Cut at the adjusted base time in the push stage. The compare with the swap time is made
+  // in the decode stage, which is safe because swap_near rises at least three clocks after
+  // the timer writes the adjusted base time.
   assign decoded_cut = swap_near && !scan_crossed && decoded_reaches_swap;
 
   // Entry to push, with its successor
@@ -309,7 +314,7 @@ module kgw_egress_sched_gate_list
     end
   end
 
-  // Entries ending before the adjusted base time stay, the one reaching it is cut, later ones go
+  // Find the entry that reaches the adjusted base time. Earlier entries stay, and later ones go.
   always_comb begin
     logic found;
     found = 1'b0;
@@ -345,6 +350,7 @@ module kgw_egress_sched_gate_list
   assign overdue = window[0].valid && !window[0].endless && time_reached(now, window[0].end_time);
   assign advance = overdue && window[1].valid && !freeze && !flush;
 
+  // Shift the window and mark fired events
   always_comb begin
     window_next = window;
     if (advance) begin
@@ -364,6 +370,7 @@ module kgw_egress_sched_gate_list
     end
   end
 
+  // Rebuild, flush or step the window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window <= '0;
@@ -435,16 +442,17 @@ module kgw_egress_sched_gate_list
     end
   end
 
+  // Report the walk settled once it is current
   assign settled = !overdue && !freeze && fresh_count == '0;
 
   // Show gates and hold once the walker has caught up and the lookahead holds the next entry
   assign outputs_follow = !overdue && !freeze && (window[0].endless || window[1].valid);
 
-  // Keep hold updating through advances once the outputs have followed, so an event reached in
-  // the clock before an advance is shown on time. A freeze stops it, so the walk after a step or
-  // restart moves hold only once it has caught up.
+  // Keep hold updating through advances once the outputs have followed, to show an event
+  // reached in the clock before an advance on time. A freeze stops it until the walk catches up.
   assign hold_follow = outputs_follow || (hold_tracking && !freeze);
 
+  // Hold tracking
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_tracking <= 1'b0;
@@ -453,6 +461,7 @@ module kgw_egress_sched_gate_list
     end
   end
 
+  // Gate outputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gate_state <= '1;
@@ -461,6 +470,7 @@ module kgw_egress_sched_gate_list
     end
   end
 
+  // Hold request, from the last fired event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_request <= 1'b0;
@@ -474,6 +484,7 @@ module kgw_egress_sched_gate_list
     end
   end
 
+  // Current entry
   assign current_index = window[0].index;
   assign current_bank = window[0].bank;
 
@@ -499,6 +510,7 @@ module kgw_egress_sched_gate_list
     end
   end
 
+  // Register the close times
   always_ff @(posedge clk) begin
     close_time <= close_time_next;
     close_infinite <= close_infinite_next;

@@ -3,6 +3,7 @@
 package kgw_egress_sched_pkg;
   import kgw_pkg::*;
 
+  // Sizes
   localparam int unsigned NUM_SLOTS = 256;
   localparam int unsigned SLOT_W = 8;
   localparam int unsigned BEST_EFFORT_SLOTS = 192;
@@ -41,6 +42,7 @@ package kgw_egress_sched_pkg;
     READER_STAGE   = 2'd2
   } reader_e;
 
+  // Read tag
   typedef struct packed {
     reader_e reader;
     logic [TC_W-1:0] tc;

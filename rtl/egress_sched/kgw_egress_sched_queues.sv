@@ -40,14 +40,14 @@ module kgw_egress_sched_queues
   output logic [SLOT_W:0] slots_in_use
 );
 
-  // Lane state, one frame in progress per virtual channel, with lane_active read only by the bound checker
+  // Lane state, one frame per virtual channel (lane_active is read only by the checker)
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_VCS-1:0] lane_active;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_VCS-1:0] lane_drop;
   slot_t [NUM_VCS-1:0] lane_slot;
   logic [NUM_VCS-1:0][TC_W-1:0] lane_tc;
-  cell_t [NUM_VCS-1:0] lane_prev;
+  cell_t [NUM_VCS-1:0] lane_previous;
 
   slot_t [NUM_TC-1:0] queue_head;
   slot_t [NUM_TC-1:0] queue_tail;
@@ -95,6 +95,7 @@ module kgw_egress_sched_queues
   assign slot_available = fresh_next != (SLOT_W+1)'(NUM_SLOTS) || recycle_out_valid;
   assign slot_offered = (fresh_next != (SLOT_W+1)'(NUM_SLOTS)) ? fresh_next[SLOT_W-1:0] : recycle_out;
 
+  // Recycled slots
   kgw_fifo #(
     .WIDTH(SLOT_W),
     .DEPTH(NUM_SLOTS)
@@ -128,7 +129,7 @@ module kgw_egress_sched_queues
     end
   end
 
-  // Which lane may move a flit this clock
+  // Decide which lane may move a flit
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
       lane_oversize[vc] = lane_desc[vc].length > max_length[lane_desc[vc].tc];
@@ -168,6 +169,7 @@ module kgw_egress_sched_queues
   // Decide the enqueue per lane, ahead of the lane choice
   assign enqueue = |(take & lane_enqueue);
 
+  // Mark the class of each enqueue
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
       enqueue_hit[tc] = 1'b0;
@@ -177,10 +179,11 @@ module kgw_egress_sched_queues
     end
   end
 
+  // Enqueue target
   assign enqueue_tc = flit_tc;
   assign enqueue_slot = flit.head ? slot_offered : lane_slot[lane];
 
-  // Descriptor written at the head flit
+  // Build the descriptor from the head flit
   always_comb begin
     desc_write.head = flit.handle;
     desc_write.length = head_desc.length;
@@ -192,6 +195,7 @@ module kgw_egress_sched_queues
     desc_write.best_effort = lane;
   end
 
+  // Descriptor RAM
   kgw_ram_1r1w #(
     .DEPTH(NUM_SLOTS),
     .WIDTH($bits(frame_desc_t))
@@ -205,6 +209,7 @@ module kgw_egress_sched_queues
     .wr_data(desc_write)
   );
 
+  // Next-frame links
   kgw_ram_1r1w #(
     .DEPTH(NUM_SLOTS),
     .WIDTH(SLOT_W)
@@ -253,7 +258,7 @@ module kgw_egress_sched_queues
           lane_drop[lane] <= 1'b0;
           lane_slot[lane] <= slot_offered;
           lane_tc[lane] <= head_desc.tc;
-          lane_prev[lane] <= flit.handle;
+          lane_previous[lane] <= flit.handle;
           if (fresh_next != (SLOT_W+1)'(NUM_SLOTS)) begin
             fresh_next <= fresh_next + 1'b1;
           end
@@ -263,9 +268,9 @@ module kgw_egress_sched_queues
           lane_drop[lane] <= !flit.tail;
         end else begin
           link_write_valid <= 1'b1;
-          link_write_handle <= lane_prev[lane];
+          link_write_handle <= lane_previous[lane];
           link_write_next <= flit.handle;
-          lane_prev[lane] <= flit.handle;
+          lane_previous[lane] <= flit.handle;
           lane_active[lane] <= !flit.tail;
         end
       end
@@ -275,10 +280,11 @@ module kgw_egress_sched_queues
     end
   end
 
-  // Queue heads, tails and counts
+  // Take one pop at a time
   assign pop_ready = !pop_in_flight;
   assign pop_accept = pop_valid && pop_ready;
 
+  // Queue counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_count <= '0;
@@ -293,7 +299,7 @@ module kgw_egress_sched_queues
           + (SLOT_W+1)'(enqueue_hit[tc])
           - (SLOT_W+1)'(pop_in_flight && pop_in_flight_tc == TC_W'(tc));
 
-        // Keep an empty flag beside each count, so that the enqueue selects one bit and compares nothing
+        // Keep an empty flag beside each count, so the enqueue needs no compare
         if (enqueue_hit[tc] && !(pop_in_flight && pop_in_flight_tc == TC_W'(tc))) begin
           queue_empty[tc] <= 1'b0;
         end else if (!enqueue_hit[tc] && pop_in_flight && pop_in_flight_tc == TC_W'(tc)) begin
@@ -303,6 +309,7 @@ module kgw_egress_sched_queues
     end
   end
 
+  // Queue heads and tails
   always_ff @(posedge clk) begin
     if (pop_accept) begin
       pop_in_flight_tc <= pop_tc;
@@ -321,6 +328,7 @@ module kgw_egress_sched_queues
     end
   end
 
+  // Count the slots in use
   assign slots_in_use = fresh_next - recycle_count;
 
   // Descriptor fields this unit does not use

@@ -102,8 +102,8 @@ module kgw_egress_sched_regs
   logic timestamp_pop;
 
   timestamp_t timestamp_fifo[TIMESTAMP_DEPTH];
-  logic [2:0] timestamp_read_ptr;
-  logic [2:0] timestamp_write_ptr;
+  logic [2:0] timestamp_read_pointer;
+  logic [2:0] timestamp_write_pointer;
   logic [3:0] timestamp_count;
   logic [1:0] capture_valid;
   logic [1:0][7:0] capture_tag;
@@ -140,6 +140,7 @@ module kgw_egress_sched_regs
   assign csr.req_ready = operational && init_done && !csr.resp_valid;
   assign csr_accept = csr.req_valid && csr.req_ready;
 
+  // Refuse writes to a frozen schedule and values out of range
   always_comb begin
     write_error = 1'b0;
     unique case (csr.req_addr)
@@ -154,6 +155,7 @@ module kgw_egress_sched_regs
     endcase
   end
 
+  // Read the registers
   always_comb begin
     read_error = 1'b0;
     read_value = '0;
@@ -176,9 +178,9 @@ module kgw_egress_sched_regs
       REG_NEXT_BASE_LOW: read_value = next_base_time[31:0];
       REG_NEXT_BASE_HIGH: read_value = next_base_time[63:32];
       REG_TIMESTAMP_STATUS: read_value = 32'(timestamp_count);
-      REG_TIMESTAMP_TAG: read_value = 32'(timestamp_fifo[timestamp_read_ptr].tag);
-      REG_TIMESTAMP_LOW: read_value = timestamp_fifo[timestamp_read_ptr].time_ns[31:0];
-      REG_TIMESTAMP_HIGH: read_value = timestamp_fifo[timestamp_read_ptr].time_ns[63:32];
+      REG_TIMESTAMP_TAG: read_value = 32'(timestamp_fifo[timestamp_read_pointer].tag);
+      REG_TIMESTAMP_LOW: read_value = timestamp_fifo[timestamp_read_pointer].time_ns[31:0];
+      REG_TIMESTAMP_HIGH: read_value = timestamp_fifo[timestamp_read_pointer].time_ns[63:32];
       REG_TIMESTAMP_POP: read_value = '0;
       REG_TIMESTAMP_LOST: read_value = timestamp_lost;
       REG_RESTART_COUNT: read_value = restart_count;
@@ -187,6 +189,7 @@ module kgw_egress_sched_regs
     endcase
   end
 
+  // Write the registers and answer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.resp_valid <= 1'b0;
@@ -228,9 +231,10 @@ module kgw_egress_sched_regs
     end
   end
 
-  // Capture egress timestamps at the first-word handshake, then queue them
+  // Pop a timestamp on a write
   assign timestamp_pop = csr_accept && csr.req_write && csr.req_addr == REG_TIMESTAMP_POP && timestamp_count != '0;
 
+  // Capture egress timestamps at the first-word handshake
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       capture_valid <= '0;
@@ -239,6 +243,7 @@ module kgw_egress_sched_regs
     end
   end
 
+  // Add the correction to the lower half and prepare both carries of the upper half
   always_ff @(posedge clk) begin
     capture_tag[0] <= express_tag;
     capture_tag[1] <= preempt_tag;
@@ -249,8 +254,8 @@ module kgw_egress_sched_regs
     capture_high_down <= now[63:32] - 32'd1;
   end
 
-  // Pick the upper half by the carry of the lower half after the register
-  // The 64-bit sum in one clock missed the clock behind the time bus fan-out.
+  // Pick the upper half by the carry of the lower half after the register. The 64-bit
+  // sum in one clock failed timing behind the time bus fan-out.
   always_comb begin
     if (capture_negative) begin
       capture_high = capture_low[32] ? capture_high_plain : capture_high_down;
@@ -261,23 +266,24 @@ module kgw_egress_sched_regs
     capture_time[1] = capture_time[0];
   end
 
+  // Queue the captures and count those that find the queue full
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      timestamp_read_ptr <= '0;
-      timestamp_write_ptr <= '0;
+      timestamp_read_pointer <= '0;
+      timestamp_write_pointer <= '0;
       timestamp_count <= '0;
       timestamp_lost <= '0;
     end else begin
       logic [3:0] count;
-      logic [2:0] write_ptr;
+      logic [2:0] write_pointer;
       logic [31:0] lost;
       count = timestamp_count - 4'(timestamp_pop);
-      write_ptr = timestamp_write_ptr;
+      write_pointer = timestamp_write_pointer;
       lost = timestamp_lost;
       for (int engine = 0; engine < 2; engine++) begin
         if (capture_valid[engine]) begin
           if (count != 4'(TIMESTAMP_DEPTH)) begin
-            write_ptr = write_ptr + 1'b1;
+            write_pointer = write_pointer + 1'b1;
             count = count + 1'b1;
           end else begin
             lost = lost + 1'b1;
@@ -285,23 +291,24 @@ module kgw_egress_sched_regs
         end
       end
       timestamp_count <= count;
-      timestamp_write_ptr <= write_ptr;
+      timestamp_write_pointer <= write_pointer;
       timestamp_lost <= lost;
       if (timestamp_pop) begin
-        timestamp_read_ptr <= timestamp_read_ptr + 1'b1;
+        timestamp_read_pointer <= timestamp_read_pointer + 1'b1;
       end
     end
   end
 
+  // Timestamp queue
   always_ff @(posedge clk) begin
     logic [3:0] count;
-    logic [2:0] write_ptr;
+    logic [2:0] write_pointer;
     count = timestamp_count - 4'(timestamp_pop);
-    write_ptr = timestamp_write_ptr;
+    write_pointer = timestamp_write_pointer;
     for (int engine = 0; engine < 2; engine++) begin
       if (capture_valid[engine] && count != 4'(TIMESTAMP_DEPTH)) begin
-        timestamp_fifo[write_ptr] <= '{tag: capture_tag[engine], time_ns: capture_time[engine]};
-        write_ptr = write_ptr + 1'b1;
+        timestamp_fifo[write_pointer] <= '{tag: capture_tag[engine], time_ns: capture_time[engine]};
+        write_pointer = write_pointer + 1'b1;
         count = count + 1'b1;
       end
     end
@@ -317,11 +324,13 @@ module kgw_egress_sched_regs
   assign tables.req_ready = operational && init_done && !table_busy;
   assign table_accept = tables.req_valid && tables.req_ready;
 
+  // Gate list writes and reads
   assign entry_write = table_accept && tables.req_write && !table_refused && table_gate;
   assign entry_write_addr = tables.req_index[8:0];
   assign entry_write_data = tables.req_data[41:0];
   assign entry_read = table_read_wait;
 
+  // Answer table requests
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_busy <= 1'b0;

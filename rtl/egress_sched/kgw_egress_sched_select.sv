@@ -96,9 +96,11 @@ module kgw_egress_sched_select
     end
   end
 
+  // Engine 0 preemptable, engine 1 express
   assign engine_busy[0] = preempt_busy;
   assign engine_busy[1] = express_busy;
 
+  // Find the candidates of each engine and the class to drop
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
       oversize[tc] = staged_desc[tc].length > tc_config[tc].max_length || window_over[tc];
@@ -208,9 +210,9 @@ module kgw_egress_sched_select
     end
   end
 
-  // Deficits, reset when a class runs empty
-  // The new deficits are registered a clock ahead. They are current whenever a class is picked
-  // or refilled, because the clock before holds every deficit and the staged frame is fresh.
+  // Deficits, reset when a class runs empty. The new values are registered a clock ahead and
+  // are current at every pick or refill, because deficit_hold skips the clock after each one
+  // and a staged frame is picked only once fresh.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deficit <= '0;

@@ -67,6 +67,7 @@ module kgw_egress_sched_stage
   logic link_pending;
   logic [TC_W-1:0] link_pending_tc;
 
+  // Decide what each class still needs
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
       needs_next[tc] = staged_cells[tc] > 8'd1;
@@ -126,6 +127,7 @@ module kgw_egress_sched_stage
   assign link_valid = |link_want;
   assign link_handle = staged_desc[link_index].head;
 
+  // Track each class from its pop to its consume
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       holds_desc <= '0;

@@ -129,6 +129,7 @@ module kgw_egress_sched_timer
     .remainder(divider_remainder)
   );
 
+  // Note which side started the divider
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       divider_for_step <= 1'b0;
@@ -169,6 +170,7 @@ module kgw_egress_sched_timer
     end
   end
 
+  // Arming sums, in halves
   always_ff @(posedge clk) begin
     unique case (arm_state)
       ARM_IDLE: begin
@@ -199,10 +201,8 @@ module kgw_egress_sched_timer
     endcase
   end
 
-  // Both upper halves of the difference are registered, so no carry crosses the middle
-  // The upper half of the target is taken as it was registered, with and without the carry of
-  // its lower half, and that carry picks after the register. target_low is not written in
-  // ARM_MARGIN or ARM_COMPARE.
+  // Pick the upper half of the difference by the lower carries, so no carry crosses the
+  // middle. This relies on target_low holding through ARM_MARGIN and ARM_COMPARE.
   assign difference_high_plain = target_low[HALF_W] ? difference_high_up : difference_high;
   assign difference_high_borrowed = target_low[HALF_W] ? difference_high : difference_high_down;
   assign arm_difference = {difference_low[HALF_W] ? difference_high_plain : difference_high_borrowed,
@@ -222,6 +222,7 @@ module kgw_egress_sched_timer
     step_swap = step_restart && change_armed && !step_past_base[LINEAR_W-1];
   end
 
+  // Restart after a step
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_state <= STEP_IDLE;
@@ -265,6 +266,7 @@ module kgw_egress_sched_timer
     end
   end
 
+  // Find the start of the running cycle
   always_ff @(posedge clk) begin
     unique case (step_state)
       STEP_SAMPLE: begin
@@ -286,6 +288,7 @@ module kgw_egress_sched_timer
     endcase
   end
 
+  // Timer status
   assign rebuild_start = cycle_start;
   assign step_pending = step_valid && step_state == STEP_IDLE;
   assign restarting = step_state != STEP_IDLE;
@@ -301,6 +304,7 @@ module kgw_egress_sched_timer
     near_high_borrowed <= next_base_time[LINEAR_W-1:HALF_W] + ~now[LINEAR_W-1:HALF_W];
   end
 
+  // Join the halves
   assign near_difference = {near_low[HALF_W] ? near_high_plain : near_high_borrowed,
                             near_low[HALF_W-1:0]};
   assign restart_difference = {restart_low[HALF_W] ? restart_high_plain : restart_high_borrowed,

@@ -117,6 +117,7 @@ module kgw_egress_sched_tx
     .count(unused_free_count)
   );
 
+  // Stream the current cell, four bytes a beat
   assign tvalid = busy && current_valid && free_in_ready;
   assign tdata = current_cell[32*word_index+:32];
   assign tlast = busy && words_sent == last_word;
@@ -127,6 +128,7 @@ module kgw_egress_sched_tx
   assign free_push = frame_end || cell_end;
   assign held_take = busy && held_out_valid && (!current_valid || cell_end);
 
+  // Report the first word of a tagged frame
   assign timestamp_taken = beat && words_sent == '0 && timestamp_request;
   assign timestamp_tag = tag;
 
@@ -150,6 +152,7 @@ module kgw_egress_sched_tx
     end
   end
 
+  // Word position and the current cell
   always_ff @(posedge clk) begin
     if (start) begin
       current_cell <= start_cell;
@@ -179,12 +182,12 @@ module kgw_egress_sched_tx
 
   // Read ahead one cell and its successor handle at a time, within the buffered room
   assign room = held_in_ready && 2'(held_count) + reads_in_flight < 2'(BUFFERED_CELLS);
-  assign unused_fields = ^{start_desc.container_time, start_desc.from_host, start_desc.stream, start_desc.best_effort};
   assign read_valid = fetch_valid && !fetch_read_done && room;
   assign read_handle = fetch_handle;
   assign link_valid = fetch_valid && fetch_left > 8'd1 && !fetch_link_requested;
   assign link_handle = fetch_handle;
 
+  // Fetch state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_valid <= 1'b0;
@@ -220,6 +223,7 @@ module kgw_egress_sched_tx
     end
   end
 
+  // Step to the next cell once its read and link are done
   always_ff @(posedge clk) begin
     if (start) begin
       fetch_handle <= start_next;
@@ -234,5 +238,8 @@ module kgw_egress_sched_tx
       end
     end
   end
+
+  // Unused fields
+  assign unused_fields = ^{start_desc.container_time, start_desc.from_host, start_desc.stream, start_desc.best_effort};
 
 endmodule

@@ -64,6 +64,7 @@ module kgw_egress_sched_window
   logic [NUM_TC-1:0][31:0] next_limit;
   logic [NUM_TC-1:0] next_check;
 
+  // Read one entry at a time
   assign read_valid = state == WALK_READ;
   assign read_addr = {walk_bank, index};
 
@@ -72,6 +73,7 @@ module kgw_egress_sched_window
   assign covers = read_data[31:0] >= remaining;
   assign delta = reaches_end ? remaining_delta : interval_delta;
 
+  // Walk the list
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= WALK_IDLE;
@@ -115,9 +117,8 @@ module kgw_egress_sched_window
     end
   end
 
-  // Decode the entry in the clock after its read
-  // Pick the run length here and register the end flag, so the adds in WALK_ADD start from
-  // registers. The change of the sum is subtracted for both lengths and picked after the register.
+  // Decode the entry in the clock after its read. The run length and the end flag are
+  // registered here, so the adds in WALK_ADD start from registers.
   always_ff @(posedge clk) begin
     if (state == WALK_DATA) begin
       interval <= read_data[31:0];
@@ -186,8 +187,8 @@ module kgw_egress_sched_window
     end
   end
 
-  // Limits on the wire time, taken into force with the list
-  // A class that no entry opens is not judged, so its frames wait for a list that opens it.
+  // Limits on the wire time. A class that no entry opens is not judged, so its frames
+  // wait for a list that opens it.
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
       next_check[tc] = longest[tc] != '0;
@@ -195,6 +196,7 @@ module kgw_egress_sched_window
     end
   end
 
+  // Take the limits into force with the list
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_check <= '0;
