@@ -366,7 +366,6 @@ module kgw_regs
 
   // Interrupt registers
   always_ff @(posedge clk) begin
-
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;

@@ -355,7 +355,6 @@ module kgw_regs_table
   end
 
   // Drive the shared port from the command or the commit
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       port_valid_q <= 1'b0;

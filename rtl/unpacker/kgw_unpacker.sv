@@ -517,7 +517,6 @@ module kgw_unpacker
 
   // Unused inputs and fields
   logic unused_time;
-
   assign unused_time = ^{time_bus.fraction, time_bus.seconds, time_bus.nanos, time_bus.step_valid,
                          time_bus.step_offset, stat_count, flit_in.endpoint,
                          container.reserved, container.sequence_number, container.rx_time};

@@ -317,7 +317,6 @@ module kgw_unpacker_fanout
 
   // Unused status
   logic unused_status;
-
   assign unused_status = ^{pending_in_ready, answer_in_ready, answer_count, send_count};
 
 endmodule

@@ -59,7 +59,6 @@ module kgw_unpacker_launch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       low_valid <= 1'b0;
-
       high_valid <= 1'b0;
       done <= 1'b0;
     end else begin

@@ -138,7 +138,6 @@ module kgw_unpacker_stream
   assign unused_ready = fifo_in_ready;
 
   // Report idle once no read is left
-  assign idle
- = !read_valid && (in_flight == '0) && !flush;
+  assign idle = !read_valid && (in_flight == '0) && !flush;
 
 endmodule

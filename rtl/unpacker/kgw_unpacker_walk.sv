@@ -213,7 +213,6 @@ module kgw_unpacker_walk
 
   // Unused fields
   logic unused_bits;
-
   assign unused_bits = ^{word0[31:24], word0[19:13], word0[8], header_version_word[23:8], header_length_word[31:16]};
 
 endmodule
