@@ -43,7 +43,7 @@ task automatic test_can_late_launch();
   rx_stream(stream, 6'(1 << channel), 0);
   table_commit();
 
-  // Idle controller: late frames go out on arrival, equal IDs in order
+  // Idle controller, where late frames go out on arrival and equal IDs in order
   late_send(stream, 16'd1, rx_linear - 50_000, idle_ids);
   wait_ns(100_000);
   $display("can_late_launch: idle controller, %0d late, %0d sent on arrival", rx.late_count,
@@ -53,7 +53,7 @@ task automatic test_can_late_launch();
                     late_offered_on_arrival(channel, 0)));
   end
 
-  // Busy controller: a node with ID 0x001 holds the bus for 150 us. An on-time frame waits in the controller,
+  // Busy controller, with a node of ID 0x001 holding the bus for 150 us. An on-time frame waits in the controller,
   // then a late frame with a lower ID takes its place by an abort and one with a higher ID waits.
   delivered_before = rx_delivered(channel);
   start_ns = rx_linear + 20_000;
@@ -74,7 +74,7 @@ task automatic test_can_late_launch();
   if (rx_delivered(channel) - delivered_before != 4) error($sformatf("can_late_launch: %0d of 4 frames sent",
                                                                      rx_delivered(channel) - delivered_before));
 
-  // Out of range: the container is discarded with its own reason and nothing reaches a channel
+  // Out of range, where the container is discarded with its own reason and nothing reaches a channel
   discarded = rx.containers_discarded;
   copies_before = rx.unpacked[stream].size();
   delivered_before = rx_delivered(channel);

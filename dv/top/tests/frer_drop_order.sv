@@ -19,7 +19,7 @@ task automatic frer_drop_gate_meter(int stream, bit [28:0] ids[$], ref bit [15:0
   rx_set_meter(0, 5, meter);
   table_commit();
 
-  // Both copies good: port B's copy of the number is discarded
+  // Both copies good, so port B's copy of the number is discarded
   records.push_back(rx_random_record(ids));
   container = rx_container(stream, number++, rx_linear, records);
   rx_send_pair(container, 0);
@@ -40,7 +40,7 @@ task automatic frer_drop_gate_meter(int stream, bit [28:0] ids[$], ref bit [15:0
     error("frer_drop_order: the model does not drop port A's copy at its gate and pass port B's");
   end
 
-  // Red meter on port A: meter 5 has no tokens
+  // Red meter on port A, where meter 5 has no tokens
   filter = rx_open_filter();
   filter.meter_enable = 1'b1;
   filter.meter = 5;
@@ -77,7 +77,7 @@ task automatic test_frer_drop_order();
   $display("frer_drop_order: port A's copy dropped by its gate, its meter and the buffer, port B's copy delivered");
   frer_drop_gate_meter(stream, ids, number);
 
-  // No buffer on port A: with ALPHA_SHIFT -8 the stream may hold 7 shared cells. Copies held on the disabled
+  // No buffer on port A. With ALPHA_SHIFT -8 the stream may hold 7 shared cells. Copies held on the disabled
   // channel 0 fill the account, so that port A's three-cell container is refused at its third cell.
   rx_set_filter(0, stream, rx_open_filter());
   table_commit();

@@ -50,8 +50,8 @@ localparam longint IRQ_FULL_AHEAD_NS = 100_000;
 localparam int IRQ_STAMPED_FRAMES = 10;
 localparam int IRQ_REPORT_QUEUE = 8;
 
-// Interrupt model: bits known to be set, bits whose event may come in any clock, and the enables. A bit with
-// an exactly stated set clock is put in irq_due for that clock instead of irq_possible.
+// Interrupt model with the bits known to be set, the bits whose event may come in any clock, and the enables.
+// A bit with an exactly stated set clock is put in irq_due for that clock instead of irq_possible.
 bit                irq_watch;
 bit                irq_in_reset;
 longint            irq_clock;
@@ -115,7 +115,7 @@ function automatic void irq_add_due(longint clock, int b);
   irq_due[clock] = bits;
 endfunction
 
-// Interrupt monitor: APB completions first, then exact events due in this clock, then the line
+// Interrupt monitor, which takes APB completions first, then exact events due in this clock, then the line
 always @(posedge clk) begin
   bit must;
   bit may;
@@ -178,8 +178,8 @@ always @(posedge clk) begin
       end
     end
 
-    // Time step: the first clock whose time_ns is not the last one plus the 3 ns increment, while the test
-    // arms steps
+    // Detect a time step as the first clock whose time_ns is not the last one plus the 3 ns increment,
+    // while the test arms steps
     if (irq_steps_expected && irq_time_valid && time_ns != irq_time_previous + 32'd3) begin
       irq_step_clock = irq_clock;
       irq_add_due(irq_clock + 1, IRQ_TIME_STEP);
@@ -187,7 +187,7 @@ always @(posedge clk) begin
     irq_time_previous = time_ns;
     irq_time_valid = 1'b1;
 
-    // Timestamp report: the header beat of a type 3 message taken on host_out
+    // Detect a timestamp report by the header beat of a type 3 message taken on host_out
     if (host_out_tvalid === 1'b1 && host_out_tready === 1'b1) begin
       if (!irq_host_out_open && host_out_tdata[3:0] == 4'(HOST_TYPE_REPORT)) begin
         irq_report_clock = irq_clock;
@@ -501,7 +501,7 @@ task automatic irq_settle(bit [IRQ_BITS-1:0] bits);
   irq_possible &= ~bits;
 endtask
 
-// One source: fired with its enable off, then enabled, cleared and fired again with its enable on
+// Fire one source with its enable off, then enable, clear and fire it again with its enable on
 task automatic irq_check_source(int b);
   bit [IRQ_BITS-1:0] mask = IRQ_BITS'(1) << b;
   bit [IRQ_BITS-1:0] side = irq_side_bits(b);
@@ -525,7 +525,7 @@ task automatic irq_check_source(int b);
                     irq_name(b)));
   end
 
-  // Enable: irq rises in the PREADY clock of the write
+  // Enable the bit, so irq rises in the PREADY clock of the write
   irq_clear(side);
   irq_enable(mask);
   if (irq_rise_clock != irq_last_pready(GLOBAL_IRQ_ENABLE)) begin
@@ -533,7 +533,7 @@ task automatic irq_check_source(int b);
                     irq_last_pready(GLOBAL_IRQ_ENABLE), irq_rise_clock));
   end
 
-  // Clear: irq falls in the PREADY clock of the write
+  // Clear the bit, so irq falls in the PREADY clock of the write
   irq_clear(mask);
   irq_read(value);
   if (value != 0) error($sformatf("irq_sources: IRQ_STATUS 0x%05h after the clear of %s", value, irq_name(b)));
@@ -556,7 +556,7 @@ task automatic irq_check_source(int b);
   irq_enable('0);
 endtask
 
-// Commit bits: done, done with refused writes, and a 17th staged write
+// Commit bits for a commit done, one done with refused writes, and a 17th staged write
 task automatic irq_check_commit_bits();
   bit [IRQ_BITS-1:0] value;
   bit [31:0] status;
@@ -567,7 +567,7 @@ task automatic irq_check_commit_bits();
   irq_clear(IRQ_ALL);
   irq_enable(IRQ_ALL);
 
-  // Commit of one write: bit 16 in the first clock of pause_request low, COMMIT_PAUSE clocks after PREADY
+  // Commit one write. Bit 16 sets in the first clock of pause_request low, COMMIT_PAUSE clocks after PREADY.
   table_write(TABLE_PACKER_STREAM, 200, '0);
   irq_possible[IRQ_COMMIT_DONE] = 1'b1;
   table_commit();
@@ -585,7 +585,7 @@ task automatic irq_check_commit_bits();
   irq_fired[IRQ_COMMIT_DONE]++;
   irq_clear(IRQ_ALL);
 
-  // Commit with a refused write: a reservation above 1,792 cells
+  // Commit a refused write, a reservation above 1,792 cells
   table_write(TABLE_ACCOUNT, 200, 128'd2000);
   irq_possible[IRQ_COMMIT_DONE] = 1'b1;
   irq_possible[IRQ_COMMIT_ERROR] = 1'b1;
@@ -608,7 +608,7 @@ task automatic irq_check_commit_bits();
   irq_fired[IRQ_COMMIT_DONE]++;
   irq_fired[IRQ_COMMIT_ERROR]++;
 
-  // Enable off for bit 17 only: the line follows bit 16 alone
+  // Turn the enable off for bit 17 only, so the line follows bit 16 alone
   irq_enable(IRQ_ALL & ~(IRQ_BITS'(1) << IRQ_COMMIT_ERROR));
   irq_clear(IRQ_BITS'(1) << IRQ_COMMIT_DONE);
   irq_clear(IRQ_ALL);
@@ -691,7 +691,8 @@ task automatic irq_meet(int b);
                       set_clock, clear_clock, kept ? "kept" : "cleared"));
     end
 
-    // The line: low from the clear to the event when the clear comes first, high throughout when they meet
+    // Check the line. It is low from the clear to the event when the clear comes first, and high throughout
+    // when they meet.
     for (longint c = clear_clock - 3; c <= clear_clock + 3; c++) begin
       bit want;
       if (!irq_trace.exists(c)) continue;
@@ -905,7 +906,7 @@ task automatic irq_configure();
   longint base;
   byte unsigned filler[$];
 
-  // Receive model for the table helpers only: the frames here are checked by their counters
+  // Receive model for the table helpers only, because the frames here are checked by their counters
   if (rx == null) rx = new();
   rx.reset();
   for (int k = 0; k < 60; k++) filler.push_back((k < 6) ? 8'h02 : (k == 12) ? 8'h08 : 8'h00);
@@ -959,7 +960,7 @@ task automatic irq_configure();
   rx.backlog_limit[IRQ_FULL_CHANNEL] = 0;
   reg_write(WINDOW_CAN_EGRESS, EGRESS_CONTROL, 32'(6'h3F & ~(6'h1 << IRQ_FULL_CHANNEL)));
 
-  // Rogue stream: a first frame is taken and sets the recovery number to 1,000
+  // Rogue stream, whose first frame is taken and sets the recovery number to 1,000
   irq_container(IRQ_STREAM_ROGUE, 16'd1000, 0, 0);
 
   // Port A runs one slot a cycle for the expiring stream
