@@ -115,8 +115,9 @@ package kgw_pkg;
   localparam logic [7:0] CONTAINER_VERSION = 8'h01;
   localparam int unsigned CONTAINER_PREFIX_BYTES = 24;
   localparam int unsigned CONTAINER_HEADER_BYTES = 16;
-  localparam int unsigned CONTAINER_MAX_FRAME = 1518;
   localparam int unsigned CONTAINER_MAX_RECORD_BYTES = 1476;
+  localparam int unsigned CONTAINER_MAX_FRAME =
+      CONTAINER_PREFIX_BYTES + CONTAINER_HEADER_BYTES + CONTAINER_MAX_RECORD_BYTES;
   localparam int unsigned CONTAINER_MAX_RECORDS = 123;
   localparam int unsigned MIN_FRAME_BYTES = 60;
   localparam int unsigned FRAME_LEN_W = 12;
