@@ -1,8 +1,10 @@
 [tasks]
-order
-offer
-giveback
-reach
+order queue
+offer queue
+giveback queue
+reach queue
+backlog channel
+backlog_reach channel
 
 [options]
 order: mode bmc
@@ -13,6 +15,10 @@ giveback: mode bmc
 giveback: depth 20
 reach: mode cover
 reach: depth 24
+backlog: mode bmc
+backlog: depth 24
+backlog_reach: mode cover
+backlog_reach: depth 24
 timeout 600
 
 [engines]
@@ -20,20 +26,32 @@ order: abc bmc3
 offer: abc bmc3
 giveback: abc bmc3
 reach: smtbmc bitwuzla
+backlog: abc bmc3
+backlog_reach: smtbmc bitwuzla
 
 [script]
-exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2
+queue: exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2
+channel: exec -expect-return 0 -- sh small_pkg.sh kgw_pkg.sv kgw_pkg_small.sv TIME_W=14 CELL_W=4
+channel: exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2 LIST_COUNT=2 LISTS_W=2 BACKLOG_W=3 HASH_BUCKETS=2
 order: read_slang -DPROVE_ORDER --top kgw_can_egress_queue_formal -f files.f
 offer: read_slang -DPROVE_OFFER --top kgw_can_egress_queue_formal -f files.f
 giveback: read_slang -DPROVE_GIVEBACK --top kgw_can_egress_queue_formal -f files.f
 reach: read_slang -DREACH --top kgw_can_egress_queue_formal -f files.f
-prep -top kgw_can_egress_queue_formal
+backlog: read_slang -DPROVE_BACKLOG --top kgw_can_egress_channel_formal -f files_backlog.f
+backlog_reach: read_slang -DREACH --top kgw_can_egress_channel_formal -f files_backlog.f
+queue: prep -top kgw_can_egress_queue_formal
+channel: prep -top kgw_can_egress_channel_formal
+channel: setundef -init -zero
 opt -full
 
 [files]
 files.f
+files_backlog.f
 ../common/small_pkg.sh
 ../../rtl/pkg/kgw_pkg.sv
 ../../rtl/can_egress/kgw_can_egress_pkg.sv
 ../../rtl/can_egress/kgw_can_egress_queue.sv
+../../rtl/can_egress/kgw_can_egress_backlog.sv
+../../rtl/can_egress/kgw_can_egress_channel.sv
 kgw_can_egress_queue_formal.sv
+kgw_can_egress_channel_formal.sv
