@@ -370,3 +370,166 @@ bind kgw_can_egress kgw_can_egress_chk u_can_egress_chk (
   .csr_req_ready(csr.req_ready),
   .csr_resp_valid(csr.resp_valid)
 );
+
+// CAN egress channel frame checker
+
+// The channel checker is bound into every channel and kept beside the unit checker
+/* verilator lint_off DECLFILENAME */
+module kgw_can_egress_channel_chk
+  import kgw_pkg::*;
+  import kgw_can_egress_pkg::*;
+(
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic [BACKLOG_W-1:0]    limit,
+  input logic                    arrive_go,
+  input cell_t                   arrive_cell,
+  input logic [CAN_ID_W-1:0]     arrive_id,
+  input logic                    arrive_ide,
+  input time_t                   arrive_launch,
+  input logic [3:0]              stage_valid,
+  input logic [3:0][1:0]         stage_op,
+  input cell_t                   refused_cell,
+  input logic                    apply_join,
+  input logic                    join_accept,
+  input logic                    reroute,
+  input logic                    apply_giveback,
+  input logic                    event_queue_full,
+  input logic [QUEUED_W-1:0]     queued,
+  input logic [BACKLOG_W-1:0]    backlog_count,
+  input logic                    release_valid,
+  input logic                    release_ready,
+  input cell_t                   release_cell,
+  input logic                    drop_valid,
+  input logic                    drop_ready,
+  input cell_t                   drop_cell
+);
+
+  // Track each frame by its first cell
+  logic [NUM_CELLS-1:0] held_q;
+  logic [NUM_CELLS-1:0] dropped_q;
+  logic [NUM_CELLS-1:0][KEY_W-1:0] key_q;
+  time_t [NUM_CELLS-1:0] launch_q;
+  logic [NUM_CELLS-1:0][31:0] number_q;
+  logic [31:0] next_number_q;
+  logic [15:0] held_count_q;
+  logic release_taken;
+  logic drop_taken;
+
+  assign release_taken = release_valid && release_ready;
+  assign drop_taken = drop_valid && drop_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      dropped_q <= '0;
+      next_number_q <= '0;
+      held_count_q <= '0;
+    end else begin
+      if (arrive_go) begin
+        held_q[arrive_cell] <= 1'b1;
+        dropped_q[arrive_cell] <= 1'b0;
+        key_q[arrive_cell] <= id_key(arrive_id, arrive_ide);
+        launch_q[arrive_cell] <= arrive_launch;
+        number_q[arrive_cell] <= next_number_q;
+        next_number_q <= next_number_q + 1'b1;
+      end
+      if (event_queue_full) begin
+        dropped_q[refused_cell] <= 1'b1;
+      end
+      if (release_taken) begin
+        held_q[release_cell] <= 1'b0;
+      end
+      if (drop_taken) begin
+        held_q[drop_cell] <= 1'b0;
+      end
+      held_count_q <= held_count_q + 16'(arrive_go) - 16'(release_taken) - 16'(drop_taken);
+    end
+  end
+
+  // Look for an earlier frame of the key, with no later launch, still held when a frame leaves
+  // Search only in a clock that releases a frame, because a search of every cell in every clock
+  // would slow the simulation.
+  logic order_broken_q;
+  logic [CELL_W-1:0] order_cell_q;
+
+  always_ff @(posedge clk) begin
+    order_broken_q <= 1'b0;
+    if (rst_n && release_taken) begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        if (held_q[c] && !dropped_q[c] && number_q[c] < number_q[release_cell]
+            && key_q[c] == key_q[release_cell] && time_reached(launch_q[release_cell], launch_q[c])) begin
+          order_broken_q <= 1'b1;
+          order_cell_q <= CELL_W'(c);
+        end
+      end
+    end
+  end
+
+  // Count the frames inside the channel
+  logic [15:0] inside_count;
+
+  always_comb begin
+    inside_count = 16'(queued) + 16'(backlog_count) + 16'(release_valid) + 16'(drop_valid);
+    for (int s = 0; s < 4; s++) begin
+      inside_count = inside_count + 16'(stage_valid[s] && stage_op[s] != OP_REFILL);
+    end
+  end
+
+  // Every frame taken leaves once, by a release after its done status or by a counted drop
+  a_frame_fresh: assert property (@(posedge clk) disable iff (!rst_n) arrive_go |-> !held_q[arrive_cell])
+  else $error("frame of cell %0d taken while already held", arrive_cell);
+  a_release_once: assert property (@(posedge clk) disable iff (!rst_n)
+    release_taken |-> held_q[release_cell] && !dropped_q[release_cell])
+  else $error("release of cell %0d, which holds no frame waiting in the channel", release_cell);
+  a_drop_once: assert property (@(posedge clk) disable iff (!rst_n) drop_taken |-> held_q[drop_cell] && dropped_q[drop_cell])
+  else $error("drop of cell %0d, which holds no dropped frame", drop_cell);
+  a_frames_counted: assert property (@(posedge clk) disable iff (!rst_n) inside_count == held_count_q)
+  else $error("channel holds %0d frames, %0d taken and not yet left", inside_count, held_count_q);
+
+  // Frames of one key with no earlier launch leave in arrival order across queue and backlog
+  a_key_order_backlog: assert property (@(posedge clk) disable iff (!rst_n) !order_broken_q)
+  else $error("frame left ahead of the earlier frame of its key in cell %0d", order_cell_q);
+
+  // A join over the limit is refused and dropped unless it takes a queue entry
+  a_join_limit: assert property (@(posedge clk) disable iff (!rst_n)
+    apply_join && backlog_count >= limit |-> !join_accept && (reroute || event_queue_full))
+  else $error("join accepted with %0d frames in the backlog and a limit of %0d", backlog_count, limit);
+  a_join_limit_full: assert property (@(posedge clk) disable iff (!rst_n)
+    apply_join && backlog_count >= limit && queued == QUEUED_W'(QUEUE_DEPTH) |-> event_queue_full)
+  else $error("frame over the backlog limit with a full queue not dropped");
+  a_drop_refused: assert property (@(posedge clk) disable iff (!rst_n) event_queue_full |-> apply_join && !join_accept)
+  else $error("drop counted for a frame that was not refused");
+  a_limit_giveback: assert property (@(posedge clk) disable iff (!rst_n)
+    backlog_count > $past(limit) && backlog_count > $past(backlog_count) |-> $past(apply_giveback))
+  else $error("backlog grew to %0d over its limit without a give-back", backlog_count);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind kgw_can_egress_channel kgw_can_egress_channel_chk u_channel_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .limit(limit),
+  .arrive_go(arrive_go),
+  .arrive_cell(arrive_frame.cells[0]),
+  .arrive_id(arrive_frame.header.id),
+  .arrive_ide(arrive_frame.header.ide),
+  .arrive_launch(arrive_frame.launch),
+  .stage_valid({s4_valid_q, s3_valid_q, s2_valid_q, s1_valid_q}),
+  .stage_op({s4_op_q, s3_op_q, s2_op_q, s1_op_q}),
+  .refused_cell(s4_frame_q.cells[0]),
+  .apply_join(apply_join),
+  .join_accept(join_accept),
+  .reroute(reroute),
+  .apply_giveback(apply_giveback),
+  .event_queue_full(event_queue_full),
+  .queued(queued),
+  .backlog_count(backlog_count),
+  .release_valid(release_valid),
+  .release_ready(release_ready),
+  .release_cell(release_cells[0]),
+  .drop_valid(drop_valid),
+  .drop_ready(drop_ready),
+  .drop_cell(drop_cells[0])
+);
