@@ -112,6 +112,12 @@ in place.
    * - CAN egress (one channel's queue)
      - Queue of 2 entries, IDs drawn from their three low bits
      - 32 entries, 6 channels
+   * - CAN egress (one channel with its backlog)
+     - Queue of 2 entries, 2 lists, 2 filter entries, backlog count of 3
+       bits with a limit of 0 to 3, 14-bit times, 4-bit cell handles, up to
+       4 frames of one or two cells on four IDs
+     - 32 entries, 8 lists, 16 filter entries, 8-bit count, 32-bit times,
+       11-bit handles, 6 channels
 
 In the buffer manager's copies the cell count width is one bit more than the
 cell count needs (6 bits for 16 cells). Yosys's ``read_slang`` takes a
@@ -220,6 +226,21 @@ Proofs
    * - ``can_egress.reach``
      - The later frame offered after the earlier is done, a give-back, a
        frame with data done
+     - Cover, depth 24
+     - All reached
+   * - ``can_egress.backlog``
+     - On one channel with its backlog: every frame taken leaves once, by a
+       release after its done status or by a counted drop, and the channel
+       holds exactly the frames not yet left; a frame of a key is never
+       offered or released while an earlier frame of its key with no later
+       launch waits; a join is refused at the backlog limit and dropped if
+       the queue is full, every drop is such a refusal, and only a give-back
+       takes the backlog over its limit
+     - Bounded, depth 24
+     - No failure
+   * - ``can_egress.backlog_reach``
+     - A frame that joined the backlog enters the queue again, a give-back
+       with the backlog at its limit, a drop at the limit
      - Cover, depth 24
      - All reached
 
@@ -398,13 +419,81 @@ argument, and the task does not catch it.
 
 A depth of 20 lets the harness fill the queue and then give back, remove or
 re-enter entries (each operation takes five clocks), which is about four
-operations after reset. The behaviour of the backlog itself (its lists,
-its filter and the refill order) is not part of this proof, so the order
-across the backlog is proved only for the queue's side of it: a frame given
-back is never ahead of a later frame of its key still queued. In the offer
+operations after reset. The queue harness alone proves the order across the
+backlog only for the queue's side of it: a frame given back is never ahead
+of a later frame of its key still queued. In the offer
 task the step from depth 19 to depth 20 doubled the time, to 155 seconds,
 and with a queue of 3 entries an induction of the order task by PDR gave no
 result in 10 minutes.
+
+Channel with its backlog
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tasks ``backlog`` and ``backlog_reach`` drive one whole channel
+(``kgw_can_egress_channel``, with its queue and backlog) from the harness
+``formal/can_egress/kgw_can_egress_channel_formal.sv``. The job file writes
+copies of both packages with the sizes of the table above. Some sizes cannot
+be reduced:
+
+* The key stays 30 bits and a frame keeps room for three cells, because
+  ``id_key`` and the cell selects are written for those widths.
+* The filter hash is a fixed 4-bit function, so the copy keeps only filter
+  entries 0 and 1. The harness draws IDs 0x000, 0x002, 0x020 and 0x022, whose
+  hashes fall into those two entries with two keys each, so the filter's
+  mark for mixed keys is reached.
+* Times cannot be cut below 14 bits, because the exchange lead of 4,096 ns
+  must stay below half the time range.
+* One channel is instantiated directly, so the channel count does not enter.
+
+The harness plays the unit around the channel:
+
+* Frames are numbered 1 to 4 in arrival order. The number is placed in the
+  unused upper bits of a base ID and is the handle of the frame's first
+  cell, and a second cell takes the handle 8 above. The key, the DLC (0 or
+  1), the cell count and the arrival are free. The launch time is the count
+  less 64 ns plus a free multiple of 64 ns up to 448 ns, so frames arrive
+  late, due or up to 24 clocks early.
+* The count starts at 0 and advances by 16 ns a clock, and the look-ahead
+  count is registered from it as the unit does.
+* The buffer takes a cell read from the channel's queue or its backlog when
+  a free input allows, one a clock, and answers in order one to three clocks
+  later (the unit's buffer port answers after three). A header read returns
+  the record header of the frame that owns the cell, built from the
+  harness's own table. The link RAM holds a word for each of the 16 handles,
+  is written at each acknowledged link write and is read when a link read is
+  accepted, with the answer one to three clocks later. Link writes, drops
+  and releases are acknowledged freely.
+* The controller's ready, statuses, tags and done bits are free, so statuses
+  with stale or wrong tags and aborts all occur. ``operational`` stays high
+  once it has risen, the channel enable is free, and the backlog limit is
+  free from 0 to 3 and fixed.
+* Registers without reset start at zero (``setundef -init -zero`` after
+  ``prep``). With free start values the proof ran about twice as slowly.
+  The proof therefore says nothing about a register without reset that the
+  channel reads before it writes it, as the idle queue once did with the
+  DLC of entry 0.
+
+The harness follows each frame from its table: taken, dropped (in the clock
+of ``event_queue_full``, by the frame being applied), done (in the clock of
+``event_frame_out``, by the frame whose header beat was taken last) and
+left (when its release or drop is acknowledged). It counts the frames taken
+and not yet left and compares them with those the channel holds: the
+queued entries, the backlog count, the operations in flight other than a
+refill, and a release or drop still waiting. A frame counts as waiting
+until its done status or its drop. The order property compares arrival
+numbers and the launch times the frames arrived with.
+
+At depth 24 up to four frames arrive. The third frame joins the backlog in
+step 13 at the earliest, its header and first link are read back from step
+15, and its refill, or a give-back, starts in step 19 and is applied in step
+23. The cover task reaches a frame that joined the backlog entering the queue
+again in step 23, a give-back applied with the backlog at its limit in step
+23, and a drop at the limit in step 14. A frame that comes back from the
+backlog is offered no earlier than step 24, so the order check of a frame
+that passed through the backlog, a second exchange and a refill after a
+give-back are all beyond this depth. Each step from step 20 on about
+doubles the time: depth 24 took 127 s of processor time, of which the last
+step took about half.
 
 Assertions in simulation
 ------------------------
@@ -463,6 +552,29 @@ Assertions in simulation
      - With the unit operational, the channel enabled and the handover
        idle, any eligible entry means a header beat is offered in that clock
        with the lowest eligible key
+   * - ``kgw_can_egress_channel_chk``
+     - ``a_frame_fresh``, ``a_release_once``, ``a_drop_once``,
+       ``a_frames_counted``
+     - Each frame, known by its first cell, is taken while no frame holds
+       that cell and leaves once, by a release or by a drop that was
+       counted, and the channel holds exactly the frames taken and not yet
+       left (queue, backlog, operations in flight other than refills, and a
+       waiting release or drop)
+   * - ``kgw_can_egress_channel_chk``
+     - ``a_key_order_backlog``
+     - No frame is released while an earlier frame of its key, whose launch
+       time at arrival was no later, is held and not dropped
+   * - ``kgw_can_egress_channel_chk``
+     - ``a_join_limit``, ``a_join_limit_full``, ``a_drop_refused``,
+       ``a_limit_giveback``
+     - A join with the backlog at its limit is refused, and dropped if the
+       queue is full, every ``event_queue_full`` is such a refusal, and the
+       backlog grows over the limit of the clock before only by a give-back
+
+``kgw_can_egress_channel_chk`` is bound into every channel. It keeps, per
+first cell, the key, the launch time and the arrival number of each frame
+taken, and searches all 2,048 cells for an earlier frame of the key only in
+a clock that releases a frame.
 
 ``make properties`` runs every test of ``tests.txt`` of the FRER, buffer
 manager, egress scheduler and CAN egress testbenches in the four-state
@@ -544,6 +656,33 @@ same bugs break the induction, which also fails the task.
        ``burst_123_abort``, ``random`` (seeds 10, 11) and five other tests
      - Later key offered at step 11; assertion fired
 
+The channel task was shown to fail on a copy of the RTL with each of the
+deliberate test bugs below, one for each group of its properties. Unit tests
+were run on the same copies with the channel checker bound. The second bug
+passed all of them, because no unit test lets a frame of a key arrive while
+an earlier frame of that key waits in the backlog and the queue has room.
+
+.. list-table:: Deliberate test bugs of the channel task
+   :header-rows: 1
+
+   * - File and change
+     - Check
+     - Result
+   * - ``kgw_can_egress_channel.sv``: a give-back starts no operation, so
+       the entry taken from the queue never reaches the backlog
+       (``giveback_go`` left out of ``s1_valid_q``)
+     - ``can_egress.backlog``; ``a_frames_counted`` in ``case5``
+     - Frame count differs at step 20; assertion fired
+   * - ``kgw_can_egress_channel.sv``: an arrival enters the queue while the
+       backlog holds frames (the ``backlog_count`` term left out of
+       ``to_backlog``)
+     - ``can_egress.backlog``; all 19 unit tests
+     - Later frame of a key offered at step 20; every unit test passed
+   * - ``kgw_can_egress_backlog.sv``: a join is accepted with the backlog at
+       its limit (``<=`` for ``<`` in ``join_accept``)
+     - ``can_egress.backlog``; ``a_join_limit_full`` in ``backlog_limit``
+     - Join accepted at the limit at step 13; assertion fired
+
 Limits
 ------
 
@@ -559,13 +698,18 @@ Limits
   set-and-hold entry that follows a rise, not one that comes with
   ``hold_request`` still low.
 * The CAN egress proofs cover one channel's queue with 2 entries for 20 and
-  18 clocks. The backlog, the intake, the six channels and the 32-entry
-  queue are checked only by the assertions and the unit testbench. A proof
-  of one channel with its backlog (every frame leaves once or is dropped
-  with its reason, same-ID order across queue and backlog, the give-back
-  rules) has no harness yet: it needs models of the cell headers, the links
-  and the controller beside the channel. The give-back rules are checked in
-  simulation only.
+  18 clocks, and one channel with its backlog, at the sizes above, for 24
+  clocks. The intake, the six channels, the 32-entry queue and the eight
+  lists are checked only by the assertions and the unit testbench. In the
+  channel proof no frame that passed through the backlog is offered within
+  the depth, so the order of such a frame against the frames it passed is
+  checked only in simulation (``a_key_order_backlog``).
+* The backlog can hold more frames than ``BACKLOG_LIMIT``: a give-back adds
+  a frame without the limit check of a join, and ``can_egress.backlog_reach``
+  reaches a give-back with the backlog at its limit. The property that the
+  backlog never holds more than its limit therefore does not hold, and
+  ``can_egress.backlog`` proves instead that a join is refused at the limit
+  and that only a give-back takes the backlog over it.
 * Launch times in the CAN egress proofs lie within 2^30 ns of the time a
   frame enters the queue. A frame that arrives later than that past its
   launch is not covered.
