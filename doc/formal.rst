@@ -706,14 +706,6 @@ Limits
   channel proof no frame that passed through the backlog is offered within
   the depth, so the order of such a frame against the frames it passed is
   checked only in simulation (``a_key_order_backlog``).
-* A reading of the give-back choice suggests an order fault that the
-  channel proof cannot reach at its depth. Frames A, B and C of one key
-  arrive in that order at launch times of 400, 16 and 200 ns, with A and B
-  filling the queue. B takes A's launch time in the queue, C opens a list at
-  200 ns, B is given back to a new list at 400 ns, and C is refilled behind
-  A and so offered before B. A cover of this case, with the stimulus held to
-  one key and a buffer and controller that answer at once, was not reached
-  in 41 clocks, so the case is neither confirmed nor ruled out.
 * The backlog can hold more frames than ``BACKLOG_LIMIT``: a give-back adds
   a frame without the limit check of a join, and ``can_egress.backlog_reach``
   reaches a give-back with the backlog at its limit. The property that the
