@@ -492,8 +492,11 @@ again in step 23, a give-back applied with the backlog at its limit in step
 backlog is offered no earlier than step 24, so the order check of a frame
 that passed through the backlog, a second exchange and a refill after a
 give-back are all beyond this depth. Each step from step 20 on about
-doubles the time: depth 24 took 127 s of processor time, of which the last
-step took about half.
+doubles the time. Run alone on one core, ``can_egress.backlog`` took 127 s
+of processor time, about half of it in the last step. In ``make -C formal
+can_egress``, with a simulation build sharing the core, it took 216 s and
+``can_egress.backlog_reach`` 144 s, of which writing the three traces took
+a large part, and the six CAN egress tasks took 453 s together.
 
 Assertions in simulation
 ------------------------
