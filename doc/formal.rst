@@ -495,8 +495,8 @@ give-back are all beyond this depth. Each step from step 20 on about
 doubles the time. Run alone on one core, ``can_egress.backlog`` took 127 s
 of processor time, about half of it in the last step. In ``make -C formal
 can_egress``, with a simulation build sharing the core, it took 216 s and
-``can_egress.backlog_reach`` 144 s, of which writing the three traces took
-a large part, and the six CAN egress tasks took 453 s together.
+``can_egress.backlog_reach`` 144 s, about 125 s of it writing the three
+traces, and the six CAN egress tasks took 453 s together.
 
 Assertions in simulation
 ------------------------
