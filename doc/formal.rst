@@ -33,7 +33,10 @@ A task passes only when SymbiYosys ends with ``DONE (PASS, rc=0)``. A failed
 property, an undecided induction, a time-out, an elaboration error or a
 missing tool all fail the task. Each task leaves its log in
 ``build/UNIT/formal/TASK.log`` and its work folder beside it, with a trace
-(``engine_0/trace*.vcd``) for a failure. ``make properties`` leaves one log
+(``engine_0/trace*.vcd``) for a failure. A cover task writes its witnesses
+only as ``engine_0/trace*.yw``, because writing them as VCD took most of
+its time (``buf_mgr.reach`` 78 s with VCD and 15 s without,
+``can_egress.backlog_reach`` 144 s and 12 s). ``make properties`` leaves one log
 per test in ``build/properties/`` and ends with a line that counts the passed
 and failed tests. The simulator and its options are set in ``tools/``.
 

@@ -12,6 +12,7 @@ admission: depth 36
 ownership: mode bmc
 ownership: depth 36
 reach: mode cover
+reach: vcd off
 reach: depth 48
 timeout 600
 

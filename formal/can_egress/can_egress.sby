@@ -14,11 +14,13 @@ offer: depth 18
 giveback: mode bmc
 giveback: depth 20
 reach: mode cover
+reach: vcd off
 reach: depth 24
 backlog: mode bmc
 backlog: depth 24
 backlog_reach: mode cover
 backlog_reach: depth 24
+backlog_reach: vcd off
 timeout 600
 
 [engines]

@@ -11,6 +11,7 @@ tracking: depth 8
 bound: mode bmc
 bound: depth 16
 reach: mode cover
+reach: vcd off
 reach: depth 24
 timeout 280
 

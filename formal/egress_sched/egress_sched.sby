@@ -11,7 +11,9 @@ express: depth 12
 hold_check: mode bmc
 hold_list: depth 16
 hold_reach: mode cover
+hold_reach: vcd off
 reach: mode cover
+reach: vcd off
 reach: depth 12
 timeout 600
 

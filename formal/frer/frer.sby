@@ -6,6 +6,7 @@ reach
 once: mode prove
 once: depth 6
 reach: mode cover
+reach: vcd off
 reach: depth 40
 timeout 600
 
