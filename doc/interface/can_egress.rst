@@ -420,6 +420,10 @@ statistics count and ``LATE_COUNT``.
        queue and offered within one clock of its launch
    * - ``backlog_limit``
      - A limit of 4 with a full queue, three frames dropped and counted
+   * - ``backlog_same_id``
+     - A frame of one ID arriving while the queue has room and an earlier
+       frame of its ID waits in the backlog, with buffer reads held off so
+       no refill takes place. The frame joins the backlog and leaves second
    * - ``late_local``, ``late_busy_idle``
      - Late frames and local forwards, late arrival on an idle channel and
        under a busy controller with the abort request

@@ -496,6 +496,70 @@
     final_checks(1);
   endtask
 
+  // A frame joins the backlog behind an earlier frame of its ID while the queue has room
+  // Buffer reads are held off, so the backlog cannot fetch its head frame for a refill and the first
+  // frame of the ID stays there while the queue drains. Frames without data need no read to leave.
+  task automatic test_backlog_same_id();
+    logic [31:0] status;
+    time_t launch;
+    int first;
+    int second;
+    int first_at;
+    int second_at;
+    status_delay_max = 3;
+    read_stall_percent = 100;
+    csr_write(int'(REG_CONTROL), 32'h3E);
+    launch = now + 600;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      void'(make_frame(0, 29'(16'h300 + i), 1'b0, 1'b0, 4'd0, launch, 0));
+    end
+    first = make_frame(0, 29'h050, 1'b0, 1'b0, 4'd2, launch, 0);
+    while (!frames[first].arrived) @(posedge clk);
+    repeat (20) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE), status);
+    if (status[5:0] != 6'd32 || status[23:16] != 8'd1) begin
+      fail($sformatf("%0d queued and %0d in the backlog after the first frame, expected 32 and 1", status[5:0], status[23:16]));
+    end
+    $display("[%0d] queue full and the first frame of ID 0x050 in the backlog", cycle);
+
+    // Drain a few entries with the backlog head still unread
+    csr_write(int'(REG_CONTROL), 32'h3F);
+    wait_delivered(4, 2000);
+    csr_write(int'(REG_CONTROL), 32'h3E);
+    repeat (30) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE), status);
+    if (status[5:0] >= 6'd32 || status[23:16] != 8'd1) begin
+      fail($sformatf("%0d queued and %0d in the backlog after draining, expected room and 1", status[5:0], status[23:16]));
+    end
+    $display("[%0d] %0d queued with the first frame still in the backlog", cycle, status[5:0]);
+
+    // Send the second frame of the ID with the same launch
+    second = make_frame(0, 29'h050, 1'b0, 1'b0, 4'd2, launch, 0);
+    while (!frames[second].arrived) @(posedge clk);
+    repeat (20) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE), status);
+    if (status[23:16] != 8'd2) begin
+      fail($sformatf("%0d frames in the backlog after the second frame of the ID, expected 2", status[23:16]));
+    end
+    $display("[%0d] second frame taken with %0d queued and %0d in the backlog", cycle, status[5:0], status[23:16]);
+
+    // Enable the channel, then let the backlog read its cells
+    csr_write(int'(REG_CONTROL), 32'h3F);
+    repeat (200) @(posedge clk);
+    read_stall_percent = 0;
+    wait_delivered(QUEUE_DEPTH + 2, 20000);
+    first_at = -1;
+    second_at = -1;
+    foreach (handovers[0][k]) begin
+      if (handovers[0][k] == first && first_at < 0) first_at = k;
+      if (handovers[0][k] == second && second_at < 0) second_at = k;
+    end
+    if (first_at < 0 || second_at < 0 || second_at < first_at) begin
+      fail($sformatf("ID 0x050 handed over as handover %0d for the first frame and %0d for the second", first_at, second_at));
+    end
+    final_checks(1);
+  endtask
+
   // Register reset values and refused accesses
   task automatic test_registers();
     logic [31:0] rdata;
@@ -584,6 +648,7 @@
       "reset_backlog": test_reset_backlog();
       "reset_idle_outputs": test_reset_idle_outputs();
       "long_wait_order": test_long_wait_order();
+      "backlog_same_id": test_backlog_same_id();
       "registers": test_registers();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
