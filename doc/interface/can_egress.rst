@@ -420,6 +420,11 @@ statistics count and ``LATE_COUNT``.
        queue and offered within one clock of its launch
    * - ``backlog_limit``
      - A limit of 4 with a full queue, three frames dropped and counted
+   * - ``giveback_limit``
+     - A limit of 3 reached before the exchange lead, three exchanges in a
+       row with the status read in every other clock, the backlog never
+       over its limit, and a frame arriving at the limit with the queue
+       full dropped (known issue)
    * - ``backlog_same_id``
      - A frame of one ID arriving while the queue has room and an earlier
        frame of its ID waits in the backlog, with buffer reads held off so

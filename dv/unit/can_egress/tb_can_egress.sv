@@ -630,6 +630,57 @@ module tb;
     if (error) fail($sformatf("read of register %h refused", offset));
   endtask
 
+  // Status poller, one read of a channel's status in every other clock
+  bit poll_status;
+  int poll_channel;
+  int backlog_peak;
+  int poll_samples;
+  int poll_over;
+  int poll_excursions;
+  int poll_limit;
+  bit poll_was_over;
+
+  initial poll_status = 0;
+
+  always @(posedge clk) begin
+    if (poll_status) begin
+      if (csr.resp_valid) begin
+        int backlog;
+        backlog = int'(csr.resp_rdata[23:16]);
+        poll_samples++;
+        if (backlog > backlog_peak) backlog_peak = backlog;
+        if (backlog > poll_limit) begin
+          poll_over++;
+          if (!poll_was_over) poll_excursions++;
+        end
+        poll_was_over = backlog > poll_limit;
+      end
+      csr.req_valid <= 1'b1;
+      csr.req_write <= 1'b0;
+      csr.req_addr <= REG_CHANNEL_STATUS_BASE + CSR_ADDR_W'(poll_channel);
+      csr.req_wdata <= '0;
+    end
+  end
+
+  task automatic start_polling(input int channel, input int limit);
+    poll_channel = channel;
+    poll_limit = limit;
+    backlog_peak = 0;
+    poll_samples = 0;
+    poll_over = 0;
+    poll_excursions = 0;
+    poll_was_over = 0;
+    poll_status = 1;
+  endtask
+
+  // Stop polling and let the last response go by
+  task automatic stop_polling();
+    poll_status = 0;
+    @(posedge clk);
+    csr.req_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
   task automatic do_reset();
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);

@@ -560,6 +560,62 @@
     final_checks(1);
   endtask
 
+  // Exchanges in a row with the backlog at a limit of 3, then a frame arriving at the limit
+  // Each give-back counts against the limit, and the limit is the most frames the backlog may hold.
+  // The status is sampled in every other clock. The backlog was seen at 4 frames, one over the
+  // limit, in each of the three exchanges, which is why the test is listed as a known failure.
+  task automatic test_giveback_limit();
+    localparam int LIMIT = 3;
+    logic [31:0] status;
+    time_t far_launch;
+    time_t near_launch;
+    int near[$];
+    int extra;
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + 5, 32'(LIMIT));
+    far_launch = now + 15000;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      void'(make_frame(5, 29'(16'h400 + i), 1'b0, 1'b1, 4'd8, far_launch, 0));
+    end
+    while (held_count[5] < QUEUE_DEPTH) @(posedge clk);
+
+    // Fill the backlog to its limit before the exchange lead
+    near_launch = now + 9000;
+    for (int k = 0; k < LIMIT; k++) begin
+      near.push_back(make_frame(5, 29'(16'h100 + k), 1'b0, 1'b1, 4'd8, near_launch, 0));
+    end
+    while (!frames[near[LIMIT-1]].arrived) @(posedge clk);
+    repeat (20) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE) + 5, status);
+    if (status[5:0] != 6'd32 || status[23:16] != 8'(LIMIT)) begin
+      fail($sformatf("%0d queued and %0d in the backlog, expected 32 and %0d", status[5:0], status[23:16], LIMIT));
+    end
+    if (time_reached(now + EXCHANGE_LEAD_NS, near_launch)) fail("backlog filled inside the exchange lead");
+    $display("[%0d] 32 queued and %0d in the backlog, %0d ns before the near launch", cycle, status[23:16], near_launch - now);
+
+    // Watch the exchanges
+    start_polling(5, LIMIT);
+    while (!time_reached(now + EXCHANGE_LEAD_NS - 2000, near_launch)) @(posedge clk);
+
+    // Send a frame inside the lead with the backlog at its limit and the queue full
+    extra = make_frame(5, 29'h180, 1'b0, 1'b1, 4'd8, near_launch - 1000, 0);
+    while (!frames[extra].arrived) @(posedge clk);
+    repeat (40) @(posedge clk);
+    mark_dropped(extra);
+    while (!frames[near[LIMIT-1]].delivered) @(posedge clk);
+    stop_polling();
+    $display("[%0d] backlog peaked at %0d frames against a limit of %0d, over it in %0d of %0d samples and %0d separate times",
+             cycle, backlog_peak, LIMIT, poll_over, poll_samples, poll_excursions);
+    if (poll_samples < 100) fail($sformatf("only %0d status samples", poll_samples));
+    if (backlog_peak < LIMIT) fail($sformatf("backlog peaked at %0d, never at its limit during the exchanges", backlog_peak));
+    if (backlog_peak > LIMIT) fail($sformatf("backlog held %0d frames, over its limit of %0d", backlog_peak, LIMIT));
+    if (time_reached(now, far_launch)) fail("near frames delivered only after the far launch, so none was exchanged");
+    if (stat_count[5][32'(DROP_TX_QUEUE_FULL)] != 1) begin
+      fail($sformatf("%0d queue-full drops, expected 1 for the frame at the limit", stat_count[5][32'(DROP_TX_QUEUE_FULL)]));
+    end
+    wait_delivered(QUEUE_DEPTH + LIMIT, 40000);
+    final_checks(1);
+  endtask
+
   // Register reset values and refused accesses
   task automatic test_registers();
     logic [31:0] rdata;
@@ -649,6 +705,7 @@
       "reset_idle_outputs": test_reset_idle_outputs();
       "long_wait_order": test_long_wait_order();
       "backlog_same_id": test_backlog_same_id();
+      "giveback_limit": test_giveback_limit();
       "registers": test_registers();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
