@@ -496,6 +496,126 @@
     final_checks(1);
   endtask
 
+  // A frame joins the backlog behind an earlier frame of its ID while the queue has room
+  // Buffer reads are held off, so the backlog cannot fetch its head frame for a refill and the first
+  // frame of the ID stays there while the queue drains. Frames without data need no read to leave.
+  task automatic test_backlog_same_id();
+    logic [31:0] status;
+    time_t launch;
+    int first;
+    int second;
+    int first_at;
+    int second_at;
+    status_delay_max = 3;
+    read_stall_percent = 100;
+    csr_write(int'(REG_CONTROL), 32'h3E);
+    launch = now + 600;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      void'(make_frame(0, 29'(16'h300 + i), 1'b0, 1'b0, 4'd0, launch, 0));
+    end
+    first = make_frame(0, 29'h050, 1'b0, 1'b0, 4'd2, launch, 0);
+    while (!frames[first].arrived) @(posedge clk);
+    repeat (20) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE), status);
+    if (status[5:0] != 6'd32 || status[23:16] != 8'd1) begin
+      fail($sformatf("%0d queued and %0d in the backlog after the first frame, expected 32 and 1", status[5:0], status[23:16]));
+    end
+    $display("[%0d] queue full and the first frame of ID 0x050 in the backlog", cycle);
+
+    // Drain a few entries with the backlog head still unread
+    csr_write(int'(REG_CONTROL), 32'h3F);
+    wait_delivered(4, 2000);
+    csr_write(int'(REG_CONTROL), 32'h3E);
+    repeat (30) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE), status);
+    if (status[5:0] >= 6'd32 || status[23:16] != 8'd1) begin
+      fail($sformatf("%0d queued and %0d in the backlog after draining, expected room and 1", status[5:0], status[23:16]));
+    end
+    $display("[%0d] %0d queued with the first frame still in the backlog", cycle, status[5:0]);
+
+    // Send the second frame of the ID with the same launch
+    second = make_frame(0, 29'h050, 1'b0, 1'b0, 4'd2, launch, 0);
+    while (!frames[second].arrived) @(posedge clk);
+    repeat (20) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE), status);
+    if (status[23:16] != 8'd2) begin
+      fail($sformatf("%0d frames in the backlog after the second frame of the ID, expected 2", status[23:16]));
+    end
+    $display("[%0d] second frame taken with %0d queued and %0d in the backlog", cycle, status[5:0], status[23:16]);
+
+    // Enable the channel, then let the backlog read its cells
+    csr_write(int'(REG_CONTROL), 32'h3F);
+    repeat (200) @(posedge clk);
+    read_stall_percent = 0;
+    wait_delivered(QUEUE_DEPTH + 2, 20000);
+    first_at = -1;
+    second_at = -1;
+    foreach (handovers[0][k]) begin
+      if (handovers[0][k] == first && first_at < 0) first_at = k;
+      if (handovers[0][k] == second && second_at < 0) second_at = k;
+    end
+    if (first_at < 0 || second_at < 0 || second_at < first_at) begin
+      fail($sformatf("ID 0x050 handed over as handover %0d for the first frame and %0d for the second", first_at, second_at));
+    end
+    final_checks(1);
+  endtask
+
+  // Exchanges in a row with the backlog at a limit of 3, then a frame arriving at the limit
+  // Each give-back counts against the limit, and the limit is the most frames the backlog may hold.
+  // The status is sampled in every other clock. The backlog was seen at 4 frames, one over the
+  // limit, in each of the three exchanges, which is why the test is listed as a known failure.
+  task automatic test_giveback_limit();
+    localparam int LIMIT = 3;
+    logic [31:0] status;
+    time_t far_launch;
+    time_t near_launch;
+    int near[$];
+    int extra;
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + 5, 32'(LIMIT));
+    far_launch = now + 15000;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      void'(make_frame(5, 29'(16'h400 + i), 1'b0, 1'b1, 4'd8, far_launch, 0));
+    end
+    while (held_count[5] < QUEUE_DEPTH) @(posedge clk);
+
+    // Fill the backlog to its limit before the exchange lead
+    near_launch = now + 9000;
+    for (int k = 0; k < LIMIT; k++) begin
+      near.push_back(make_frame(5, 29'(16'h100 + k), 1'b0, 1'b1, 4'd8, near_launch, 0));
+    end
+    while (!frames[near[LIMIT-1]].arrived) @(posedge clk);
+    repeat (20) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE) + 5, status);
+    if (status[5:0] != 6'd32 || status[23:16] != 8'(LIMIT)) begin
+      fail($sformatf("%0d queued and %0d in the backlog, expected 32 and %0d", status[5:0], status[23:16], LIMIT));
+    end
+    if (time_reached(now + EXCHANGE_LEAD_NS, near_launch)) fail("backlog filled inside the exchange lead");
+    $display("[%0d] 32 queued and %0d in the backlog, %0d ns before the near launch", cycle, status[23:16], near_launch - now);
+
+    // Watch the exchanges
+    start_polling(5, LIMIT);
+    while (!time_reached(now + EXCHANGE_LEAD_NS - 2000, near_launch)) @(posedge clk);
+
+    // Send a frame inside the lead with the backlog at its limit and the queue full
+    extra = make_frame(5, 29'h180, 1'b0, 1'b1, 4'd8, near_launch - 1000, 0);
+    while (!frames[extra].arrived) @(posedge clk);
+    repeat (40) @(posedge clk);
+    mark_dropped(extra);
+    while (!frames[near[LIMIT-1]].delivered) @(posedge clk);
+    stop_polling();
+    $display("[%0d] backlog peaked at %0d frames against a limit of %0d, over it in %0d of %0d samples and %0d separate times",
+             cycle, backlog_peak, LIMIT, poll_over, poll_samples, poll_excursions);
+    if (poll_samples < 100) fail($sformatf("only %0d status samples", poll_samples));
+    if (backlog_peak < LIMIT) fail($sformatf("backlog peaked at %0d, never at its limit during the exchanges", backlog_peak));
+    if (backlog_peak > LIMIT) fail($sformatf("backlog held %0d frames, over its limit of %0d", backlog_peak, LIMIT));
+    if (time_reached(now, far_launch)) fail("near frames delivered only after the far launch, so none was exchanged");
+    if (stat_count[5][32'(DROP_TX_QUEUE_FULL)] != 1) begin
+      fail($sformatf("%0d queue-full drops, expected 1 for the frame at the limit", stat_count[5][32'(DROP_TX_QUEUE_FULL)]));
+    end
+    wait_delivered(QUEUE_DEPTH + LIMIT, 40000);
+    final_checks(1);
+  endtask
+
   // Register reset values and refused accesses
   task automatic test_registers();
     logic [31:0] rdata;
@@ -584,6 +704,8 @@
       "reset_backlog": test_reset_backlog();
       "reset_idle_outputs": test_reset_idle_outputs();
       "long_wait_order": test_long_wait_order();
+      "backlog_same_id": test_backlog_same_id();
+      "giveback_limit": test_giveback_limit();
       "registers": test_registers();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
