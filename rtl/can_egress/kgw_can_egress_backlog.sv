@@ -45,7 +45,7 @@ module kgw_can_egress_backlog
   output cell_t                    read_request_handle,
   input  logic                     read_request_accept,
   input  logic                     read_data_valid,
-  // Only the record header of the first cell is read here
+  // Only the record header of the first cell is read here.
   // verilator lint_off UNUSEDSIGNAL
   input  logic [CELL_BITS-1:0]     read_data,
   // verilator lint_on UNUSEDSIGNAL
@@ -130,7 +130,7 @@ module kgw_can_egress_backlog
   end
 
   // Place a joining or given-back frame
-  // The header of a placed frame stays in its first cell
+  // The header of a placed frame stays in its first cell.
   // verilator lint_off UNUSEDSIGNAL
   frame_t place_frame;
   // verilator lint_on UNUSEDSIGNAL
@@ -177,8 +177,7 @@ module kgw_can_egress_backlog
     for (int g = 0; g < LIST_COUNT; g++) begin
       latest_reached[g] = reached_q[g] && (g == LIST_COUNT - 1 || !reached_q[(g + 1) % LIST_COUNT]);
     end
-    // Decide the target from the waiting join, so that only its apply, which waits on the stall,
-    // comes late
+    // Decide the target from the waiting join. Only its apply, which waits on the stall, then comes late.
     use_reached = join_pending && join_due && (|reached_q);
     target = use_reached ? latest_reached : match;
     place_append = |target;
@@ -383,7 +382,7 @@ module kgw_can_egress_backlog
             header_arrived_q <= 1'b0;
             header_issued_q <= 1'b0;
             link_outstanding_q <= 1'b0;
-                  links_arrived_q <= '0;
+            links_arrived_q <= '0;
           end
         end
         FETCH_WAIT: begin

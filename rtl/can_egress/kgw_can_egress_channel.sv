@@ -192,8 +192,8 @@ module kgw_can_egress_channel
     end
   end
 
-  // Test time_reached with the upper half of the difference formed for both borrows, to halve
-  // the borrow chain ahead of the launch select
+  // Test time_reached with the upper half of the difference formed for both borrows. This halves
+  // the borrow chain ahead of the launch select.
   function automatic logic reached_split(input time_t now_time, input time_t target);
     localparam int unsigned LOW_W = TIME_W / 2;
     logic [LOW_W:0] low;
@@ -220,7 +220,7 @@ module kgw_can_egress_channel
 
   // Apply the operation
   // A frame that finds no room in the backlog takes a free queue entry one clock later, unless the
-  // filter holds it behind frames of its hash
+  // filter holds it behind frames of its hash.
   assign apply_join = s4_valid_q && !stall && s4_op_q == OP_ARRIVE && s4_to_backlog_q;
   assign reroute = apply_join && !join_accept && (queued != QUEUED_W'(QUEUE_DEPTH)) && !s4_filtered_q;
   assign apply = s4_valid_q && !stall && !reroute;
