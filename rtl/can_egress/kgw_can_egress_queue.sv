@@ -67,9 +67,23 @@ module kgw_can_egress_queue
     HAND_WAIT    = 2'd3
   } hand_state_e;
 
+  logic [QUEUE_DEPTH-1:0] valid_q;
+  logic [QUEUE_DEPTH-1:0] due_q;
+  logic [QUEUE_DEPTH-1:0] chosen_q;
+  logic [QUEUE_DEPTH-1:0] retired_q;
+  frame_t frame_q[QUEUE_DEPTH];
   entry_t [QUEUE_DEPTH-1:0] store_q;
-  entry_t [QUEUE_DEPTH-1:0] store_updated;
-  entry_t [QUEUE_DEPTH-1:0] store_next;
+
+  logic [QUEUE_DEPTH-1:0] due_updated;
+  logic [QUEUE_DEPTH-1:0] chosen_updated;
+  logic [QUEUE_DEPTH-1:0] retired_updated;
+  logic [QUEUE_DEPTH-1:0] insert_here;
+  logic [QUEUE_DEPTH-1:0] move_up;
+  logic [QUEUE_DEPTH-1:0] keep;
+  logic [QUEUE_DEPTH-1:0] valid_next;
+  logic [QUEUE_DEPTH-1:0] due_next;
+  logic [QUEUE_DEPTH-1:0] chosen_next;
+  logic [QUEUE_DEPTH-1:0] retired_next;
   logic [QUEUE_DEPTH-1:0][KEY_W-1:0] keys;
   logic [QUEUED_W-1:0] queued_q;
 
@@ -100,7 +114,7 @@ module kgw_can_egress_queue
   logic [QUEUE_DEPTH-1:0] victim_onehot;
   logic shift_now;
 
-  entry_t insert_entry;
+  logic insert_due;
 
   hand_state_e state_q;
   can_header_t chosen_header_q;
@@ -133,12 +147,13 @@ module kgw_can_egress_queue
   // Derive keys and eligibility
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      launch_reached[i] = time_reached(now, store_q[i].frame.launch);
-      keys[i] = id_key(store_q[i].frame.header.id, store_q[i].frame.header.ide);
-      eligible[i] = store_q[i].valid && store_q[i].due && !store_q[i].retired && !store_q[i].chosen;
-      retired_flags[i] = store_q[i].valid && store_q[i].retired;
+      launch_reached[i] = time_reached(now, frame_q[i].launch);
+      keys[i] = id_key(frame_q[i].header.id, frame_q[i].header.ide);
     end
   end
+
+  assign eligible = valid_q & due_q & ~retired_q & ~chosen_q;
+  assign retired_flags = valid_q & retired_q;
 
   // Find the first eligible entry
   always_comb begin
@@ -155,9 +170,7 @@ module kgw_can_egress_queue
   // Mark entries ahead of the chosen and the first retired entry
   always_comb begin
     logic [QUEUE_DEPTH-1:0] chosen_flags;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      chosen_flags[i] = store_q[i].valid && store_q[i].chosen;
-    end
+    chosen_flags = valid_q & chosen_q;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       below_chosen[i] = !(|(chosen_flags & ((QUEUE_DEPTH)'(2) << i) - 1'b1));
       retired_onehot[i] = retired_flags[i] && (i == 0 || below_retired[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH]);
@@ -165,7 +178,7 @@ module kgw_can_egress_queue
   end
 
   // Track the entries ahead of the first retired one a clock ahead
-  // The flags are those of this clock's store_next, formed from prefixes of registers. A "done"
+  // The flags follow the entries written this clock but are formed from prefixes of registers. A "done"
   // status retires the chosen entry, a removal takes out the first retired entry and leaves the
   // prefix of the others, and an insert or a give-back shifts the prefix with the entries.
   always_comb begin
@@ -200,7 +213,7 @@ module kgw_can_egress_queue
   always_ff @(posedge clk) begin
     if (probe_valid) begin
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        probe_below_q[i] <= store_q[i].valid && (keys[i] <= probe_key);
+        probe_below_q[i] <= valid_q[i] && (keys[i] <= probe_key);
         probe_equal_q[i] <= keys[i] == probe_key;
       end
     end
@@ -213,7 +226,7 @@ module kgw_can_egress_queue
     previous_launch = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       previous_select[i] = probe_below_q[i] && (i == QUEUE_DEPTH - 1 || !probe_below_q[(i + 1) % QUEUE_DEPTH]) && probe_equal_q[i];
-      previous_launch = previous_launch | ({TIME_W{previous_select[i]}} & store_q[i].frame.launch);
+      previous_launch = previous_launch | ({TIME_W{previous_select[i]}} & frame_q[i].launch);
     end
     previous_later = (|previous_select) && !time_reached(probe_launch, previous_launch);
     probe_merged_launch = previous_later ? previous_launch : probe_launch;
@@ -225,10 +238,10 @@ module kgw_can_egress_queue
   // Excluding it here keeps the candidates exact, so the whole choice is registered.
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      candidate_next[i] = store_q[i].valid && !store_q[i].chosen && !store_q[i].retired && !store_q[i].due
+      candidate_next[i] = valid_q[i] && !chosen_q[i] && !retired_q[i] && !due_q[i]
                           && !launch_reached[i]
-                          && !time_reached(earliest_launch, store_q[i].frame.launch)
-                          && (i == QUEUE_DEPTH - 1 || !store_q[(i + 1) % QUEUE_DEPTH].valid || keys[(i + 1) % QUEUE_DEPTH] != keys[i]);
+                          && !time_reached(earliest_launch, frame_q[i].launch)
+                          && (i == QUEUE_DEPTH - 1 || !valid_q[(i + 1) % QUEUE_DEPTH] || keys[(i + 1) % QUEUE_DEPTH] != keys[i]);
     end
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       below_victim_next[i] = |(candidate_next >> (i + 1));
@@ -253,7 +266,7 @@ module kgw_can_egress_queue
   always_comb begin
     victim_frame = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      victim_frame = victim_frame | ({$bits(frame_t){victim_onehot[i]}} & store_q[i].frame);
+      victim_frame = victim_frame | ({$bits(frame_t){victim_onehot[i]}} & frame_q[i]);
     end
   end
 
@@ -267,79 +280,88 @@ module kgw_can_egress_queue
   assign status_match = (state_q == HAND_WAIT) && (tx_status_tag == sitting_tag_q);
   assign status_done_now = operational && tx_status_valid && status_match && tx_status_done;
   assign status_abort_now = operational && tx_status_valid && status_match && !tx_status_done;
-  assign select_beats = payload_beats(store_q[select_index].frame.header.dlc, store_q[select_index].frame.header.fdf);
+  assign select_beats = payload_beats(frame_q[select_index].header.dlc, frame_q[select_index].header.fdf);
 
-  // Build the entry being inserted
+  // Update flags in place
+  // Keep due once set, because the wrap-safe compare turns false again 2^31 ns after the launch.
+  assign insert_due = time_reached(now, insert_frame.launch);
+  assign due_updated = valid_q & (due_q | launch_reached);
+  assign retired_updated = retired_q | (chosen_q & {QUEUE_DEPTH{status_done_now}});
   always_comb begin
-    insert_entry.valid = 1'b1;
-    insert_entry.chosen = 1'b0;
-    insert_entry.retired = 1'b0;
-    insert_entry.frame = insert_frame;
-    insert_entry.due = time_reached(now, insert_frame.launch);
-  end
-
-  // Apply flag updates in place
-  always_comb begin
-    store_updated = store_q;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      // Keep due once set, because the wrap-safe compare turns false again 2^31 ns after the launch
-      store_updated[i].due = store_q[i].valid && (store_q[i].due || launch_reached[i]);
-      if (store_q[i].chosen && status_done_now) begin
-        store_updated[i].chosen = 1'b0;
-        store_updated[i].retired = 1'b1;
-      end
-      if (store_q[i].chosen && status_abort_now) begin
-        store_updated[i].chosen = 1'b0;
-      end
-    end
+    chosen_updated = chosen_q & ~{QUEUE_DEPTH{status_done_now || status_abort_now}};
     if (choose_now) begin
-      store_updated[select_index].chosen = 1'b1;
+      chosen_updated[select_index] = 1'b1;
     end
   end
 
-  // Shift for an insert or a removal
+  // Place an insert and close a removal
   assign shift_now = insert_valid || remove_go || victim_take;
+  assign insert_here = ~probe_below_q & {probe_below_q[QUEUE_DEPTH-2:0], 1'b1};
+  assign move_up = ~probe_below_q & ~{probe_below_q[QUEUE_DEPTH-2:0], 1'b1};
+  assign keep = victim_take ? below_victim : below_retired;
+
   always_comb begin
-    logic [QUEUE_DEPTH-1:0] keep;
-    store_next = store_updated;
-    keep = victim_take ? below_victim : below_retired;
+    valid_next = valid_q;
+    due_next = due_updated;
+    chosen_next = chosen_updated;
+    retired_next = retired_updated;
     if (insert_valid) begin
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        if (probe_below_q[i]) begin
-          store_next[i] = store_updated[i];
-        end else if (i == 0 || probe_below_q[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH]) begin
-          store_next[i] = insert_entry;
-        end else begin
-          store_next[i] = store_updated[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH];
-        end
-      end
+      valid_next = probe_below_q & valid_q | insert_here | move_up & {valid_q[QUEUE_DEPTH-2:0], 1'b0};
+      due_next = probe_below_q & due_updated | insert_here & {QUEUE_DEPTH{insert_due}}
+                 | move_up & {due_updated[QUEUE_DEPTH-2:0], 1'b0};
+      chosen_next = probe_below_q & chosen_updated | move_up & {chosen_updated[QUEUE_DEPTH-2:0], 1'b0};
+      retired_next = probe_below_q & retired_updated | move_up & {retired_updated[QUEUE_DEPTH-2:0], 1'b0};
     end else if (remove_go || victim_take) begin
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        if (keep[i]) begin
-          store_next[i] = store_updated[i];
-        end else if (i == QUEUE_DEPTH - 1) begin
-          store_next[i] = store_updated[i];
-          store_next[i].valid = 1'b0;
-        end else begin
-          store_next[i] = store_updated[i + 1];
-        end
-      end
+      valid_next = keep & valid_q | ~keep & {1'b0, valid_q[QUEUE_DEPTH-1:1]};
+      due_next = keep & due_updated | ~keep & {due_updated[QUEUE_DEPTH-1], due_updated[QUEUE_DEPTH-1:1]};
+      chosen_next = keep & chosen_updated | ~keep & {chosen_updated[QUEUE_DEPTH-1], chosen_updated[QUEUE_DEPTH-1:1]};
+      retired_next = keep & retired_updated | ~keep & {retired_updated[QUEUE_DEPTH-1], retired_updated[QUEUE_DEPTH-1:1]};
     end
   end
 
-  // Store and occupancy
+  // Flags and occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        store_q[i].valid <= 1'b0;
-        store_q[i].due <= 1'b0;
-        store_q[i].chosen <= 1'b0;
-        store_q[i].retired <= 1'b0;
-      end
+      valid_q <= '0;
+      due_q <= '0;
+      chosen_q <= '0;
+      retired_q <= '0;
       queued_q <= '0;
     end else begin
-      store_q <= store_next;
+      valid_q <= valid_next;
+      due_q <= due_next;
+      chosen_q <= chosen_next;
+      retired_q <= retired_next;
       queued_q <= queued_q + QUEUED_W'(insert_valid) - QUEUED_W'(remove_go || victim_take);
+    end
+  end
+
+  // Move only the frames that change
+  // The frames have no reset, and none is written while the reset is asserted.
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (insert_valid) begin
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          if (insert_here[i]) begin
+            frame_q[i] <= insert_frame;
+          end else if (move_up[i]) begin
+            frame_q[i] <= frame_q[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH];
+          end
+        end
+      end else if (remove_go || victim_take) begin
+        for (int i = 0; i < QUEUE_DEPTH - 1; i++) begin
+          if (!keep[i]) begin
+            frame_q[i] <= frame_q[i + 1];
+          end
+        end
+      end
+    end
+  end
+
+  // Show the entries to the bound checker
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      store_q[i] = {valid_q[i], due_q[i], chosen_q[i], retired_q[i], frame_q[i]};
     end
   end
 
@@ -360,8 +382,8 @@ module kgw_can_egress_queue
       release_cells_q <= '0;
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
         if (retired_onehot[i]) begin
-          release_count_q <= store_q[i].frame.cell_count;
-          release_cells_q <= store_q[i].frame.cells;
+          release_count_q <= frame_q[i].cell_count;
+          release_cells_q <= frame_q[i].cells;
         end
       end
     end
@@ -433,8 +455,8 @@ module kgw_can_egress_queue
   // Capture the chosen frame
   always_ff @(posedge clk) begin
     if (choose_now) begin
-      chosen_header_q <= store_q[select_index].frame.header;
-      chosen_cells_q <= store_q[select_index].frame.cells;
+      chosen_header_q <= frame_q[select_index].header;
+      chosen_cells_q <= frame_q[select_index].cells;
       chosen_key_q <= keys[select_index];
       beats_q <= select_beats;
     end
@@ -465,7 +487,7 @@ module kgw_can_egress_queue
         tx_first = 1'b1;
         // Gate with the choice, because the fields of an empty entry have no reset
         tx_last = choose_now && select_beats == 5'd0;
-        tx_header = store_q[select_index].frame.header;
+        tx_header = frame_q[select_index].header;
       end
       HAND_OFFER: begin
         tx_valid = 1'b1;
