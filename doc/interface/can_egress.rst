@@ -154,8 +154,8 @@ time as its own, and leaves the backlog.
 A frame not yet due must not hold a queue entry that a due frame needs. When
 the queue holds 32 entries and the earliest list's launch time is at most
 4,096 ns ahead of the count of the previous clock, one entry is given back to
-the backlog if the channel has fewer than eight lists in use and an entry
-qualifies. A qualifying entry:
+the backlog if the channel has fewer than eight lists in use and fewer than
+255 backlog frames, and an entry qualifies. A qualifying entry:
 
 * is not due,
 * has a launch time strictly after that of the earliest list,
@@ -370,6 +370,10 @@ Limits
   when the queue is full or the hash rule applied to it.
 * An exchange needs fewer than eight lists in use. With eight lists in use
   and a full queue, a due backlog frame waits until an entry frees.
+* An exchange also needs fewer than 255 backlog frames, because the entry
+  given back counts before the refill and ``CHANNEL_STATUS`` shows at most
+  255. With ``BACKLOG_LIMIT`` at 255, a full backlog and a full queue, a due
+  backlog frame waits until an entry frees.
 * With many keys in the backlog most filter entries carry the mark, so a
   frame that arrives for an earlier launch than a large waiting container
   is often delayed to that container's launch time.
@@ -420,6 +424,10 @@ statistics count and ``LATE_COUNT``.
        queue and offered within one clock of its launch
    * - ``backlog_limit``
      - A limit of 4 with a full queue, three frames dropped and counted
+   * - ``backlog_limit_full``
+     - A limit of 255 with 255 frames in the backlog behind a full queue of
+       later frames. The backlog count never moves by more than one in a
+       clock, and every frame is delivered
    * - ``late_local``, ``late_busy_idle``
      - Late frames and local forwards, late arrival on an idle channel and
        under a busy controller with the abort request

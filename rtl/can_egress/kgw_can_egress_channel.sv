@@ -132,8 +132,10 @@ module kgw_can_egress_channel
   assign stall = s4_valid_q && s4_to_backlog_q && (job_busy || drop_valid);
   assign pipe_free = !s1_valid_q && !s2_valid_q && !s3_valid_q && !stall && !reroute;
   assign refill_wanted = ready_valid && (queued != QUEUED_W'(QUEUE_DEPTH));
+  // Hold the exchange while the backlog count is at its largest value, because a given-back entry
+  // counts before the refill that follows it and the count would wrap at a limit of 255.
   assign giveback_wanted = ready_valid && (queued == QUEUED_W'(QUEUE_DEPTH)) && earliest_soon
-                           && (lists_used != LISTS_W'(LIST_COUNT)) && victim_found;
+                           && (lists_used != LISTS_W'(LIST_COUNT)) && (backlog_count != '1) && victim_found;
 
   assign remove_go = operational && remove_pending && idle_all;
   assign giveback_go = operational && !remove_pending && idle_all && !applied_last_q && giveback_wanted;

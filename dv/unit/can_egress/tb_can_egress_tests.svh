@@ -496,6 +496,62 @@
     final_checks(1);
   endtask
 
+  // Fill the backlog to a limit of 255 behind a full queue, then let its earlier list reach the exchange
+  // The count of backlog frames moves by at most one in a clock, so a larger step shows a wrap.
+  task automatic test_backlog_limit_full();
+    localparam int CHANNEL = 2;
+    localparam int BACKLOG_FRAMES = 255;
+    time_t early_launch;
+    time_t late_launch;
+    logic [31:0] status;
+    int total;
+    int previous;
+    int current;
+    int highest;
+    bit watching;
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + CHANNEL, 32'd255);
+    early_launch = now + 32'd40000;
+    late_launch = now + 32'd60000;
+
+    // Fill the queue with later frames, then the backlog with earlier ones
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      void'(make_frame(CHANNEL, 29'(12'h100 + i), 1'b0, 1'b0, 4'd2, late_launch, 0));
+    end
+    for (int i = 0; i < BACKLOG_FRAMES; i++) begin
+      void'(make_frame(CHANNEL, 29'(12'h400 + i), 1'b0, 1'b0, 4'd2, early_launch, 0));
+    end
+    total = QUEUE_DEPTH + BACKLOG_FRAMES;
+    while (held_count[CHANNEL] < total) @(posedge clk);
+    repeat (20) @(posedge clk);
+    csr_read(int'(REG_CHANNEL_STATUS_BASE) + CHANNEL, status);
+    $display("[%0d] %0d frames queued and %0d in the backlog of channel %0d", cycle, status[5:0], status[23:16], CHANNEL);
+    if (status[5:0] != 6'(QUEUE_DEPTH) || status[23:16] != 8'(BACKLOG_FRAMES)) begin
+      fail($sformatf("channel %0d holds %0d queued and %0d backlog frames, expected %0d and %0d", CHANNEL, status[5:0],
+                     status[23:16], QUEUE_DEPTH, BACKLOG_FRAMES));
+    end
+
+    // Watch the count through the exchange point and the deliveries
+    previous = int'(u_dut.g_channel[CHANNEL].u_channel.backlog_count);
+    highest = previous;
+    watching = 1;
+    fork
+      while (watching) begin
+        @(posedge clk);
+        current = int'(u_dut.g_channel[CHANNEL].u_channel.backlog_count);
+        if (current > previous + 1 || current < previous - 1) begin
+          fail($sformatf("backlog count of channel %0d went from %0d to %0d in one clock", CHANNEL, previous, current));
+        end
+        if (current > highest) highest = current;
+        previous = current;
+      end
+    join_none
+    wait_delivered(total, 120000);
+    watching = 0;
+    @(posedge clk);
+    $display("[%0d] backlog count stayed at or below %0d", cycle, highest);
+    final_checks(1);
+  endtask
+
   // Register reset values and refused accesses
   task automatic test_registers();
     logic [31:0] rdata;
@@ -584,6 +640,7 @@
       "reset_backlog": test_reset_backlog();
       "reset_idle_outputs": test_reset_idle_outputs();
       "long_wait_order": test_long_wait_order();
+      "backlog_limit_full": test_backlog_limit_full();
       "registers": test_registers();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
