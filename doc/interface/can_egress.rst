@@ -374,6 +374,10 @@ Limits
   given back counts before the refill and ``CHANNEL_STATUS`` shows at most
   255. With ``BACKLOG_LIMIT`` at 255, a full backlog and a full queue, a due
   backlog frame waits until an entry frees.
+* An exchange is not held at a limit below 255. The entry given back counts
+  at once, so the backlog can hold more frames than ``BACKLOG_LIMIT`` until
+  the refills that follow are applied. How far exchanges in a row can take it
+  over the limit has not been bounded.
 * With many keys in the backlog most filter entries carry the mark, so a
   frame that arrives for an earlier launch than a large waiting container
   is often delayed to that container's launch time.
