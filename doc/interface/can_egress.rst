@@ -375,9 +375,12 @@ Limits
   255. With ``BACKLOG_LIMIT`` at 255, a full backlog and a full queue, a due
   backlog frame waits until an entry frees.
 * An exchange is not held at a limit below 255. The entry given back counts
-  at once, so the backlog can hold more frames than ``BACKLOG_LIMIT`` until
-  the refills that follow are applied. How far exchanges in a row can take it
-  over the limit has not been bounded.
+  at once, so the backlog holds one frame more than ``BACKLOG_LIMIT`` until
+  the refill that follows is applied. The exchange moves a frame that the
+  channel already holds, so the frames and cells of queue and backlog
+  together do not grow. Three exchanges in a row at a limit of 3 took the
+  backlog to 4 frames and no further in ``giveback_limit``, and no bound is
+  proved.
 * With many keys in the backlog most filter entries carry the mark, so a
   frame that arrives for an earlier launch than a large waiting container
   is often delayed to that container's launch time.
