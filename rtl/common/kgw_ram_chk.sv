@@ -12,9 +12,19 @@ module kgw_ram_chk #(
   localparam logic [AW:0] LIMIT = (AW + 1)'(DEPTH);
 
   // Address in range when enabled
-  // The first edge is skipped because clients hold their power-up state until reset takes hold.
+  // The first edge is skipped because clients hold their power-up state until reset takes hold. A
+  // register marks the later edges, because a ##1 delay keeps a sequence state in every instance. It
+  // starts from an initial value, which needs a plain always block rather than always_ff.
+  logic started_q;
+
+  initial started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
   a_addr_range :
-  assert property (@(posedge clk) ##1 (!en || {1'b0, addr} < LIMIT));
+  assert property (@(posedge clk) started_q |-> !en || {1'b0, addr} < LIMIT);
 
 endmodule
 
