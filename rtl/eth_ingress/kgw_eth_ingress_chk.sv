@@ -86,7 +86,31 @@ module kgw_eth_ingress_chk
     pause_request |-> lookup_grant == '0 && !meter_frame_grant);
   a_paused_idle: assert property (@(posedge clk) disable iff (!rst_n) paused |-> !lookup_busy && !meter_busy);
   a_paused_held: assert property (@(posedge clk) disable iff (!rst_n) paused && pause_request |=> paused);
-  a_paused_bound: assert property (@(posedge clk) disable iff (!rst_n) $rose(pause_request) |-> ##[1:64] paused);
+
+  // Time only the oldest unanswered rise of pause_request with a counter, because the simulator keeps
+  // 64 sequence states for a ##[1:64] window and queries the assertion control for each every clock.
+  // A paused in the clock of a rise answers older rises only, so that rise then starts its own count.
+  logic pause_request_q;
+  logic pause_open;
+  logic [6:0] pause_clocks;
+
+  always_ff @(posedge clk) begin
+    pause_request_q <= pause_request;
+    if (!rst_n) begin
+      pause_open <= 1'b0;
+      pause_clocks <= '0;
+    end else if (pause_request && !pause_request_q && (!pause_open || paused)) begin
+      pause_open <= 1'b1;
+      pause_clocks <= 7'd1;
+    end else if (paused || (pause_open && pause_clocks == 7'd64)) begin
+      pause_open <= 1'b0;
+    end else if (pause_open) begin
+      pause_clocks <= pause_clocks + 1'b1;
+    end
+  end
+
+  a_paused_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    pause_open && pause_clocks == 7'd64 |-> paused);
 
   // Writes are answered in the next clock, and no lookup starts while one waits to be applied
   a_write_answer: assert property (@(posedge clk) disable iff (!rst_n)

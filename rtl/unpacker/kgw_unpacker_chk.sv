@@ -80,7 +80,30 @@ module kgw_unpacker_chk
   a_table_answer: assert property (@(posedge clk) disable iff (!rst_n) table_req_valid && table_req_ready |=> table_resp_valid);
 
   // Commit pause is reached in time
-  a_pause_bound: assert property (@(posedge clk) disable iff (!rst_n) $rose(pause_request) |-> ##[0:64] paused);
+  // Time only the oldest unanswered rise of pause_request with a counter, because the simulator keeps
+  // 64 sequence states for a ##[0:64] window and queries the assertion control for each every clock.
+  // A later rise has a later deadline and is answered by the same paused, so the failing clock is the same.
+  logic pause_request_q;
+  logic pause_open;
+  logic [6:0] pause_clocks;
+
+  always_ff @(posedge clk) begin
+    pause_request_q <= pause_request;
+    if (!rst_n) begin
+      pause_open <= 1'b0;
+      pause_clocks <= '0;
+    end else if (paused || (pause_open && pause_clocks == 7'd64)) begin
+      pause_open <= 1'b0;
+    end else if (!pause_open && pause_request && !pause_request_q) begin
+      pause_open <= 1'b1;
+      pause_clocks <= 7'd1;
+    end else if (pause_open) begin
+      pause_clocks <= pause_clocks + 1'b1;
+    end
+  end
+
+  a_pause_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    pause_open && pause_clocks == 7'd64 |-> paused);
 
 endmodule
 
