@@ -44,7 +44,32 @@ module kgw_unpacker_chk
 );
 
   // Sweep ends within the block budget
-  a_sweep_bound: assert property (@(posedge clk) $rose(rst_n) |-> ##[0:INIT_SWEEP_CYCLES] init_done);
+  // Time only the oldest open rise of rst_n with a counter, because the simulator keeps a window of
+  // 2,112 clocks for the sequence form and copies it every clock. A later rise is answered by the same
+  // init_done. The count is not cleared by reset, as the sequence form has no disable, so it starts
+  // from an initial value, which needs a plain always block rather than always_ff.
+  localparam int SWEEP_W = $clog2(INIT_SWEEP_CYCLES + 1);
+
+  logic rst_n_q;
+  logic sweep_open;
+  logic [SWEEP_W-1:0] sweep_clocks;
+
+  initial sweep_open = 1'b0;
+
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (init_done || (sweep_open && sweep_clocks == SWEEP_W'(INIT_SWEEP_CYCLES))) begin
+      sweep_open <= 1'b0;
+    end else if (!sweep_open && rst_n && !rst_n_q) begin
+      sweep_open <= 1'b1;
+      sweep_clocks <= SWEEP_W'(1);
+    end else if (sweep_open) begin
+      sweep_clocks <= sweep_clocks + 1'b1;
+    end
+  end
+
+  a_sweep_bound: assert property (@(posedge clk)
+    sweep_open && sweep_clocks == SWEEP_W'(INIT_SWEEP_CYCLES) |-> init_done);
 
   // Ports stay idle until the block is operational
   a_in_idle: assert property (@(posedge clk) disable iff (!rst_n) |fabric_in_ready |-> operational);
