@@ -590,6 +590,28 @@ module kgw_buf_mgr_chk
   assert property (@(posedge clk) disable iff (!rst_n) init_clocks <= INIT_SWEEP_CYCLES)
   else $error("init sweep longer than %0d clocks", INIT_SWEEP_CYCLES);
 
+  // Answer clocks of taken requests
+  // Shift registers time the fixed latencies, because a ##N delay keeps sequence states that the
+  // simulator queries the assertion control for in every clock. They are cleared in reset, as the
+  // attempts of the delays are disabled there.
+  logic [NUM_CLIENTS-1:0][ALLOC_LATENCY-1:0] alloc_answer_due;
+  logic [NUM_CLIENTS-1:0][READ_LATENCY-1:0] read_answer_due;
+  logic [NUM_CLIENTS-1:0][READ_LATENCY-1:0] link_answer_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_answer_due <= '0;
+      read_answer_due <= '0;
+      link_answer_due <= '0;
+    end else begin
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        alloc_answer_due[client] <= {alloc_answer_due[client][ALLOC_LATENCY-2:0], alloc_fire[client]};
+        read_answer_due[client] <= {read_answer_due[client][READ_LATENCY-2:0], read_fire[client]};
+        link_answer_due[client] <= {link_answer_due[client][READ_LATENCY-2:0], link_read_fire[client]};
+      end
+    end
+  end
+
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
 
     // Requests hold until taken
@@ -633,7 +655,7 @@ module kgw_buf_mgr_chk
     // Fixed response latencies, so responses come back in request order
     a_alloc_answer :
     assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_fire[client] |-> ##ALLOC_LATENCY alloc_resp_valid[client])
+      alloc_answer_due[client][ALLOC_LATENCY-1] |-> alloc_resp_valid[client])
     else $error("client %0d allocation not answered after %0d clocks", client, ALLOC_LATENCY);
 
     a_alloc_no_stray :
@@ -643,7 +665,7 @@ module kgw_buf_mgr_chk
 
     a_read_answer :
     assert property (@(posedge clk) disable iff (!rst_n)
-      read_fire[client] |-> ##READ_LATENCY read_resp_valid[client])
+      read_answer_due[client][READ_LATENCY-1] |-> read_resp_valid[client])
     else $error("client %0d read not answered after %0d clocks", client, READ_LATENCY);
 
     a_read_no_stray :
@@ -653,7 +675,7 @@ module kgw_buf_mgr_chk
 
     a_link_answer :
     assert property (@(posedge clk) disable iff (!rst_n)
-      link_read_fire[client] |-> ##READ_LATENCY link_resp_valid[client])
+      link_answer_due[client][READ_LATENCY-1] |-> link_resp_valid[client])
     else $error("client %0d link read not answered after %0d clocks", client, READ_LATENCY);
 
     a_link_no_stray :
