@@ -293,15 +293,9 @@ module kgw_can_egress_chk
     else $error("channel %0d backlog placement used stale list compares", c);
 
     // The registered give-back choice names one entry that is still idle and not due
-    always_comb begin
-      victim_idle = 1'b0;
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        if (giveback_onehot[c][i]) begin
-          victim_idle = queue_entries[c][i].valid && !queue_entries[c][i].chosen && !queue_entries[c][i].due
-                        && !queue_entries[c][i].retired;
-        end
-      end
-    end
+    // Read the entry from victim rather than from the queue, because the simulator otherwise samples
+    // the whole queue of every channel at each clock edge for this assertion.
+    assign victim_idle = victim.valid && !victim.chosen && !victim.due && !victim.retired;
     a_giveback_choice: assert property (@(posedge clk) disable iff (!rst_n)
       giveback[c] |-> $onehot(giveback_onehot[c]) && victim_idle)
     else $error("channel %0d gives back an entry that is busy or due", c);
