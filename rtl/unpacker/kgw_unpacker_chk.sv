@@ -44,7 +44,32 @@ module kgw_unpacker_chk
 );
 
   // Sweep ends within the block budget
-  a_sweep_bound: assert property (@(posedge clk) $rose(rst_n) |-> ##[0:INIT_SWEEP_CYCLES] init_done);
+  // Time only the oldest open rise of rst_n with a counter, because the simulator keeps a window of
+  // 2,112 clocks for the sequence form and copies it every clock. A later rise is answered by the same
+  // init_done. The count is not cleared by reset, as the sequence form has no disable, so it starts
+  // from an initial value, which needs a plain always block rather than always_ff.
+  localparam int SWEEP_W = $clog2(INIT_SWEEP_CYCLES + 1);
+
+  logic rst_n_q;
+  logic sweep_open;
+  logic [SWEEP_W-1:0] sweep_clocks;
+
+  initial sweep_open = 1'b0;
+
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (init_done || (sweep_open && sweep_clocks == SWEEP_W'(INIT_SWEEP_CYCLES))) begin
+      sweep_open <= 1'b0;
+    end else if (!sweep_open && rst_n && !rst_n_q) begin
+      sweep_open <= 1'b1;
+      sweep_clocks <= SWEEP_W'(1);
+    end else if (sweep_open) begin
+      sweep_clocks <= sweep_clocks + 1'b1;
+    end
+  end
+
+  a_sweep_bound: assert property (@(posedge clk)
+    sweep_open && sweep_clocks == SWEEP_W'(INIT_SWEEP_CYCLES) |-> init_done);
 
   // Ports stay idle until the block is operational
   a_in_idle: assert property (@(posedge clk) disable iff (!rst_n) |fabric_in_ready |-> operational);
@@ -80,7 +105,30 @@ module kgw_unpacker_chk
   a_table_answer: assert property (@(posedge clk) disable iff (!rst_n) table_req_valid && table_req_ready |=> table_resp_valid);
 
   // Commit pause is reached in time
-  a_pause_bound: assert property (@(posedge clk) disable iff (!rst_n) $rose(pause_request) |-> ##[0:64] paused);
+  // Time only the oldest unanswered rise of pause_request with a counter, because the simulator keeps
+  // 64 sequence states for a ##[0:64] window and queries the assertion control for each every clock.
+  // A later rise has a later deadline and is answered by the same paused, so the failing clock is the same.
+  logic pause_request_q;
+  logic pause_open;
+  logic [6:0] pause_clocks;
+
+  always_ff @(posedge clk) begin
+    pause_request_q <= pause_request;
+    if (!rst_n) begin
+      pause_open <= 1'b0;
+      pause_clocks <= '0;
+    end else if (paused || (pause_open && pause_clocks == 7'd64)) begin
+      pause_open <= 1'b0;
+    end else if (!pause_open && pause_request && !pause_request_q) begin
+      pause_open <= 1'b1;
+      pause_clocks <= 7'd1;
+    end else if (pause_open) begin
+      pause_clocks <= pause_clocks + 1'b1;
+    end
+  end
+
+  a_pause_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    pause_open && pause_clocks == 7'd64 |-> paused);
 
 endmodule
 
