@@ -114,6 +114,11 @@ module kgw_eth_ingress_rx
   logic alloc_held;
   logic pop_entry;
   stage_entry_t pop_head;
+  logic head_write;
+  logic write_room;
+  logic write_full;
+  logic write_tag;
+  logic write_done;
   logic [ALLOC_LATENCY-1:0] answer_valid;
   logic [ALLOC_LATENCY-1:0][STAGE_W-1:0] answer_entry;
   logic [STAGE_W-1:0] answer_index;
@@ -132,7 +137,7 @@ module kgw_eth_ingress_rx
   assign tracked_now = first_beat ? new_frame_tracked : current_tracked;
   assign current_tag = first_beat ? !receive_tag : receive_tag;
 
-  // Bytes on the last beat
+  // Count bytes on the last beat
   always_comb begin
     last_bytes = '0;
     for (int lane = 0; lane < 4; lane++) begin
@@ -283,7 +288,7 @@ module kgw_eth_ingress_rx
   end
   assign alloc_account = info[alloc_tag].account;
 
-  // Answers return a fixed number of clocks after acceptance
+  // Track answers, a fixed latency after acceptance
   assign answer_index = answer_entry[ALLOC_LATENCY-1];
   assign answer_tag = stage[answer_index].tag;
   always_ff @(posedge clk) begin
@@ -300,10 +305,31 @@ module kgw_eth_ingress_rx
 
   // Write or discard cells in order
   assign pop_head = stage[pop_ptr[STAGE_W-1:0]];
-  assign write_valid = pop_ptr != alloc_ptr && pop_head.answered && pop_head.ok;
-  assign write_handle = pop_head.handle;
-  assign write_data = stage_data[pop_ptr[STAGE_W-1:0]];
-  assign pop_entry = pop_ptr != alloc_ptr && (pop_head.skipped || (pop_head.answered && (!pop_head.ok || write_ready)));
+  assign write_room = !write_full || write_ready;
+  assign head_write = pop_ptr != alloc_ptr && pop_head.answered && pop_head.ok && write_room;
+  assign pop_entry = pop_ptr != alloc_ptr && (pop_head.skipped || (pop_head.answered && (!pop_head.ok || write_room)));
+  assign write_done = write_full && write_ready;
+
+  // Offer each granted cell from a register. The stage select and the buffer manager's
+  // arbitration do not fit in one clock, and the cell still counts for its frame until it
+  // is written, so the verdict waits for the write.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_full <= 1'b0;
+    end else if (write_room) begin
+      write_full <= head_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_write) begin
+      write_tag <= pop_head.tag;
+      write_handle <= pop_head.handle;
+      write_data <= stage_data[pop_ptr[STAGE_W-1:0]];
+    end
+  end
+
+  assign write_valid = write_full;
 
   // Record granted handles for the drain
   assign handle_write = answer_valid[ALLOC_LATENCY-1] && alloc_resp_valid && alloc_resp_ok;
@@ -322,7 +348,7 @@ module kgw_eth_ingress_rx
     .wr_data(alloc_resp_handle)
   );
 
-  // Staging ring
+  // Advance the staging ring
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       push_ptr <= '0;
@@ -357,7 +383,7 @@ module kgw_eth_ingress_rx
     end
   end
 
-  // Frame bookkeeping, two frames per context at most
+  // Track up to two frames
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       receive_tag <= 1'b1;
@@ -401,7 +427,7 @@ module kgw_eth_ingress_rx
         end
       end
 
-      // Frame length, status and storing limits
+      // Record length, status and storing limits
       if (beat && synced && tracked_now) begin
         if (cell_done && frame_stores && !push_cell) begin
           info[current_tag].storing <= 1'b0;
@@ -420,13 +446,13 @@ module kgw_eth_ingress_rx
         end
       end
 
-      // Parsed header of the frame
+      // Store the parsed header
       if (parse_start) begin
         info[start_tag].parsed <= 1'b1;
         info[start_tag].record.header <= parsed;
       end
 
-      // Identification answer fixes the account
+      // Take the account from the answer
       if (lookup_resp_valid) begin
         info[!lookup_tag].looked_up <= 1'b1;
         info[!lookup_tag].record.lookup <= lookup_resp;
@@ -434,11 +460,12 @@ module kgw_eth_ingress_rx
                                                                                        : ACCOUNT_PORT_TO_HOST;
       end
 
-      // Cells in the staging ring per frame
+      // Count each frame's cells not yet written
       for (int tag = 0; tag < 2; tag++) begin
         info[tag].in_stage <= info[tag].in_stage
                               + (STAGE_W + 1)'(push_cell && current_tag == 1'(tag))
-                              - (STAGE_W + 1)'(pop_entry && pop_head.tag == 1'(tag));
+                              - (STAGE_W + 1)'(pop_entry && !head_write && pop_head.tag == 1'(tag))
+                              - (STAGE_W + 1)'(write_done && write_tag == 1'(tag));
       end
 
       // Count granted cells, a refusal ends storing
@@ -470,7 +497,7 @@ module kgw_eth_ingress_rx
     end
   end
 
-  // An overrun frame is reported with no header and no cells
+  // Report the oldest frame, or an overrun without header or cells
   always_comb begin
     frame = info[retire_tag].record;
     frame_valid = 1'b0;
