@@ -233,10 +233,7 @@ holds at most 48 cells (1,536 bytes).
 
 Each context tracks two frames at a time, from the first beat of a frame
 until its verdict takes it. It can hold four frames with cells and four
-complete cells that wait for their allocation. A granted cell is offered
-to the buffer manager from a register, two clocks after its allocation
-answer at the earliest, and a frame's verdict waits until its last cell
-has been written. A frame holds its place from
+complete cells that wait for their allocation. A frame holds its place from
 its first beat until the handle of its last cell has been read out for the
 port's output queue of four cells (or for the best-effort pending list), and
 a frame without cells holds it until its verdict. Both places are free again

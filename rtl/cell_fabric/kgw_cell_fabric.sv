@@ -287,8 +287,7 @@ module kgw_cell_fabric
 
       kgw_fifo #(
         .WIDTH(FLIT_W),
-        .DEPTH(FIFO_DEPTH),
-        .HEAD_REGISTER(1'b1)
+        .DEPTH(FIFO_DEPTH)
       ) u_buffer (
         .clk(clk),
         .rst_n(rst_n),

@@ -2,8 +2,7 @@
 
 module kgw_fifo #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 4,
-    parameter bit HEAD_REGISTER = 1'b0
+    parameter int DEPTH = 4
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -75,41 +74,10 @@ module kgw_fifo #(
   end
 
   // Guard the read where the pointer has values past the last entry
-  if (!HEAD_REGISTER) begin : g_head_read
-    if (DEPTH == (1 << PTR_W)) begin : g_full_range
-      assign out_data = storage[read_ptr];
-    end else begin : g_part_range
-      assign out_data = (read_ptr <= LAST) ? storage[read_ptr] : '0;
-    end
-
-  // Keep a copy of the head in a register, so that the pointer's select is off the reader's path.
-  // The copy takes the entry the pointer will reach, or the word pushed into it, so out_data is
-  // the same as a read of storage in every clock.
-  end else begin : g_head_register
-    logic [PTR_W-1:0] read_ptr_advanced;
-    logic [WIDTH-1:0] entry_kept;
-    logic [WIDTH-1:0] entry_advanced;
-    logic [WIDTH-1:0] head;
-
-    assign read_ptr_advanced = (read_ptr == LAST) ? '0 : read_ptr + 1'b1;
-
-    if (DEPTH == (1 << PTR_W)) begin : g_full_range
-      assign entry_kept = storage[read_ptr];
-      assign entry_advanced = storage[read_ptr_advanced];
-    end else begin : g_part_range
-      assign entry_kept = (read_ptr <= LAST) ? storage[read_ptr] : '0;
-      assign entry_advanced = (read_ptr_advanced <= LAST) ? storage[read_ptr_advanced] : '0;
-    end
-
-    always_ff @(posedge clk) begin
-      if (pop) begin
-        head <= (push && write_ptr == read_ptr_advanced) ? in_data : entry_advanced;
-      end else begin
-        head <= (push && write_ptr == read_ptr) ? in_data : entry_kept;
-      end
-    end
-
-    assign out_data = head;
+  if (DEPTH == (1 << PTR_W)) begin : g_full_range
+    assign out_data = storage[read_ptr];
+  end else begin : g_part_range
+    assign out_data = (read_ptr <= LAST) ? storage[read_ptr] : '0;
   end
 
 endmodule

@@ -134,7 +134,7 @@ module kgw_eth_ingress
   logic [TABLE_DATA_W-1:0] meter_table_data;
   logic table_refused;
 
-  // Sweep the tables clear after reset
+  // Init sweep clears the identification, filter and meter tables
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_count <= '0;
@@ -146,7 +146,7 @@ module kgw_eth_ingress
   assign sweep_valid = !sweep_count[STREAM_W];
   assign init_done = !sweep_valid;
 
-  // Receive on both contexts
+  // Receive contexts
   assign rx_tdata = {rx_preempt_tdata, rx_express_tdata};
   assign rx_tkeep = {rx_preempt_tkeep, rx_express_tkeep};
   assign rx_tlast = {rx_preempt_tlast, rx_express_tlast};
@@ -238,7 +238,7 @@ module kgw_eth_ingress
     write_ready[write_pick] = buffer.write_ready;
   end
 
-  // Identify streams and filter
+  // Identification and filters
   kgw_eth_ingress_lookup u_lookup (
     .clk(clk),
     .rst_n(rst_n),
@@ -265,7 +265,7 @@ module kgw_eth_ingress
     .sticky_value(sticky_value)
   );
 
-  // Meter the flows
+  // Flow meters
   kgw_eth_ingress_meter u_meter (
     .clk(clk),
     .rst_n(rst_n),
@@ -291,7 +291,7 @@ module kgw_eth_ingress
     .table_resp_data(meter_table_data)
   );
 
-  // Judge each frame
+  // Verdicts
   kgw_eth_ingress_verdict #(
     .PORT(PORT)
   ) u_verdict (
@@ -326,7 +326,7 @@ module kgw_eth_ingress
     .in_flight(in_flight)
   );
 
-  // Send frames and release cells
+  // Sender and cell release
   kgw_eth_ingress_drain u_drain (
     .clk(clk),
     .rst_n(rst_n),
@@ -346,7 +346,7 @@ module kgw_eth_ingress
     .fabric(fabric)
   );
 
-  // Queue statistics events
+  // Statistics events
   kgw_fifo #(
     .WIDTH($bits(stat_event_t)),
     .DEPTH(EVENT_DEPTH)
@@ -371,9 +371,8 @@ module kgw_eth_ingress
     end
   end
 
-  // Answer table writes and refusals in the next clock, and apply the writes in order from a
-  // queue. Lookups wait while the queue holds a request, because a lookup started after an answer
-  // must see its write.
+  // Answer writes and refusals in the next clock, and apply the writes from a queue in order.
+  // Lookups wait while the queue holds a request, so none that starts after an answer misses its write.
   assign lookup_hold = tables.pause_request || table_valid;
   assign tables.req_ready = operational && table_push_ready && !read_waiting;
   assign table_accept = tables.req_valid && tables.req_ready;
@@ -418,7 +417,7 @@ module kgw_eth_ingress
   logic unused_table_level;
   assign unused_table_level = ^table_level;
 
-  // Answer table reads one at a time
+  // Only reads are answered by the lookup and the meter, one at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_waiting <= 1'b0;
@@ -443,7 +442,7 @@ module kgw_eth_ingress
     end
   end
 
-  // Decode register accesses
+  // Registers
   assign csr.req_ready = !csr_answer;
 
   always_ff @(posedge clk) begin

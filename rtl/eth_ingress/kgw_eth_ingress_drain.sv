@@ -166,7 +166,7 @@ module kgw_eth_ingress_drain
     .count(out_level)
   );
 
-  // Send accepted frames to the unpacker, free the rest
+  // Accepted frames go to the unpacker on the scheduled lane, the rest are freed
   assign fabric.valid[VC_SCHEDULED] = out_valid && out_head.send;
   assign fabric.flit[VC_SCHEDULED] = '{
     endpoint: SINK_UNPACKER,
@@ -208,7 +208,7 @@ module kgw_eth_ingress_drain
     .count(host_desc_level)
   );
 
-  // Send host frames on the best-effort lane
+  // Host frames go to the host egress sink on the best-effort lane
   assign fabric.valid[VC_BEST_EFFORT] = host_cell_valid && host_desc_valid;
   assign fabric.flit[VC_BEST_EFFORT] = '{
     endpoint: SINK_HOST_EGRESS,

@@ -99,7 +99,8 @@ module kgw_eth_ingress_lookup
 
   assign key = request_key[grant_context][KEY_W-1:0];
 
-  // Hash both keys, the grant picks only the slots
+  // Hash both contexts' keys and pick the slots after the grant, so that the grant does not
+  // wait in front of the hash on its way to the RAM addresses
   for (genvar index = 0; index < NUM_CONTEXTS; index++) begin : g_hash
     // Only the way slot bits of the hashes are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -121,7 +122,7 @@ module kgw_eth_ingress_lookup
 
   assign way_slot = context_slot[grant_context];
 
-  // Split a table write into entries
+  // Identification RAMs, one per way
   assign written_filter = '{
     meter: table_data[FILTER_METER_LSB+:8],
     meter_enable: table_data[FILTER_METER_ENABLE_BIT],
@@ -168,7 +169,7 @@ module kgw_eth_ingress_lookup
     );
   end
 
-  // Drive the filter RAM
+  // Filter RAM
   always_comb begin
     filter_enable = 1'b0;
     filter_write = 1'b0;
@@ -200,7 +201,7 @@ module kgw_eth_ingress_lookup
     .rdata(filter_rdata)
   );
 
-  // Set the sticky state on a filter write
+  // A filter write also sets the sticky gate state
   assign sticky_write = grant_table && table_filter && table_write;
   assign sticky_stream = table_index[STREAM_W-1:0];
   assign sticky_value = table_data[FILTER_STICKY_CLOSED_BIT];
@@ -217,7 +218,7 @@ module kgw_eth_ingress_lookup
     end
   end
 
-  // Advance the pipeline
+  // Pipeline stages
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage1_lookup <= 1'b0;
@@ -249,7 +250,7 @@ module kgw_eth_ingress_lookup
     stage3_stream <= stage2_stream;
   end
 
-  // Lay out table read data
+  // Table read data in the entry layout
   always_ff @(posedge clk) begin
     table_resp_data <= '0;
     if (stage1_read && stage1_filter) begin

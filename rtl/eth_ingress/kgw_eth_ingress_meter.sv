@@ -96,9 +96,9 @@ module kgw_eth_ingress_meter
   time_t stamp2;
   time_t stamp3;
   time_t stamp4;
-  time_t elapsed1;
-  logic [RATE_W-1:0] rate1[NUM_BUCKETS];
+  time_t elapsed2;
 
+  logic [RATE_W-1:0] rate2[NUM_BUCKETS];
   logic [BURST_W-1:0] burst2[NUM_BUCKETS];
   logic [TOKEN_W-1:0] tokens3[NUM_BUCKETS];
   logic [TOKEN_W-1:0] tokens4[NUM_BUCKETS];
@@ -164,7 +164,7 @@ module kgw_eth_ingress_meter
   assign table_ready = grant_table;
   assign frame_ready = grant_frame;
 
-  // Refresh one meter per period, so no elapsed time wraps
+  // Walker refreshes one meter every period so that idle buckets never see a wrapped time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_timer <= '0;
@@ -238,16 +238,15 @@ module kgw_eth_ingress_meter
   end
 
   // Measure elapsed time, a negative one counts as zero
-  assign elapsed1 = time_reached(now, selected.last) ? now - selected.last : '0;
-  assign rate1[COMMITTED] = selected.rates.cir;
-  assign rate1[EXCESS] = selected.rates.eir;
-
   always_ff @(posedge clk) begin
     state2 <= selected;
     stamp2 <= time_reached(now, selected.last) ? now : selected.last;
+    elapsed2 <= time_reached(now, selected.last) ? now - selected.last : '0;
   end
 
   // Split the state by bucket
+  assign rate2[COMMITTED] = state2.rates.cir;
+  assign rate2[EXCESS] = state2.rates.eir;
   assign burst2[COMMITTED] = state2.rates.cbs;
   assign burst2[EXCESS] = state2.rates.ebs;
   assign tokens3[COMMITTED] = state3.committed;
@@ -267,10 +266,6 @@ module kgw_eth_ingress_meter
   // third stage forms the partial products, the fourth sums them by elapsed half and takes the
   // bucket's distances to its cap and to the cost, and the last adds the gain to each of them.
   for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_bucket
-    logic [TIME_W-1:0] elapsed_rate_low2;
-    logic [TIME_W-1:0] elapsed_rate_high2;
-    logic [RATE_W-1:0] rate_elapsed_low2;
-    logic [RATE_W-1:0] rate_elapsed_high2;
     logic [WHOLE_W:0] gain_whole;
     logic gain_over;
     logic [WHOLE_W-1:0] refill;
@@ -278,21 +273,12 @@ module kgw_eth_ingress_meter
     logic [DIFFERENCE_W-1:0] to_cost;
     logic full;
 
-    // Register the operands once per pair of products. Each multiplier row then has a driver of its
-    // own, because one shared register of the elapsed time left too little time for the products.
-    always_ff @(posedge clk) begin
-      elapsed_rate_low2 <= elapsed1;
-      elapsed_rate_high2 <= elapsed1;
-      rate_elapsed_low2 <= rate1[bucket];
-      rate_elapsed_high2 <= rate1[bucket];
-    end
-
     // Form the four partial products
     always_ff @(posedge clk) begin
-      parts3[bucket].low_low <= elapsed_rate_low2[ELAPSED_LOW_W-1:0] * rate_elapsed_low2[RATE_LOW_W-1:0];
-      parts3[bucket].low_high <= elapsed_rate_high2[ELAPSED_LOW_W-1:0] * rate_elapsed_low2[RATE_W-1:RATE_LOW_W];
-      parts3[bucket].high_low <= elapsed_rate_low2[TIME_W-1:ELAPSED_LOW_W] * rate_elapsed_high2[RATE_LOW_W-1:0];
-      parts3[bucket].high_high <= elapsed_rate_high2[TIME_W-1:ELAPSED_LOW_W] * rate_elapsed_high2[RATE_W-1:RATE_LOW_W];
+      parts3[bucket].low_low <= elapsed2[ELAPSED_LOW_W-1:0] * rate2[bucket][RATE_LOW_W-1:0];
+      parts3[bucket].low_high <= elapsed2[ELAPSED_LOW_W-1:0] * rate2[bucket][RATE_W-1:RATE_LOW_W];
+      parts3[bucket].high_low <= elapsed2[TIME_W-1:ELAPSED_LOW_W] * rate2[bucket][RATE_LOW_W-1:0];
+      parts3[bucket].high_high <= elapsed2[TIME_W-1:ELAPSED_LOW_W] * rate2[bucket][RATE_W-1:RATE_LOW_W];
       cap3[bucket] <= scale_bytes_whole(burst2[bucket]);
     end
 
@@ -332,7 +318,7 @@ module kgw_eth_ingress_meter
                                   : {to_cost[WHOLE_W-1:0], fraction4[bucket]};
   end
 
-  // Color and charge the frame
+  // Color and charge
   always_comb begin
     color = COLOR_RED;
     if (covers[COMMITTED]) begin
@@ -361,7 +347,7 @@ module kgw_eth_ingress_meter
   assign result_context = stage4.context_index;
   assign result_color = color;
 
-  // Answer table reads after the charge stage
+  // Table answers one clock after the charge stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_resp_valid <= 1'b0;
@@ -380,7 +366,7 @@ module kgw_eth_ingress_meter
     end
   end
 
-  // Flag frames in flight
+  // Frames in flight, for the commit pause
   assign busy = (stage1.valid && stage1.op == METER_OP_FRAME) || (stage2.valid && stage2.op == METER_OP_FRAME)
                 || (stage3.valid && stage3.op == METER_OP_FRAME) || (stage4.valid && stage4.op == METER_OP_FRAME);
 

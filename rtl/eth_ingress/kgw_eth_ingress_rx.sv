@@ -114,11 +114,6 @@ module kgw_eth_ingress_rx
   logic alloc_held;
   logic pop_entry;
   stage_entry_t pop_head;
-  logic head_write;
-  logic write_room;
-  logic write_full;
-  logic write_tag;
-  logic write_done;
   logic [ALLOC_LATENCY-1:0] answer_valid;
   logic [ALLOC_LATENCY-1:0][STAGE_W-1:0] answer_entry;
   logic [STAGE_W-1:0] answer_index;
@@ -137,7 +132,7 @@ module kgw_eth_ingress_rx
   assign tracked_now = first_beat ? new_frame_tracked : current_tracked;
   assign current_tag = first_beat ? !receive_tag : receive_tag;
 
-  // Count bytes on the last beat
+  // Bytes on the last beat
   always_comb begin
     last_bytes = '0;
     for (int lane = 0; lane < 4; lane++) begin
@@ -288,7 +283,7 @@ module kgw_eth_ingress_rx
   end
   assign alloc_account = info[alloc_tag].account;
 
-  // Track answers, a fixed latency after acceptance
+  // Answers return a fixed number of clocks after acceptance
   assign answer_index = answer_entry[ALLOC_LATENCY-1];
   assign answer_tag = stage[answer_index].tag;
   always_ff @(posedge clk) begin
@@ -305,31 +300,10 @@ module kgw_eth_ingress_rx
 
   // Write or discard cells in order
   assign pop_head = stage[pop_ptr[STAGE_W-1:0]];
-  assign write_room = !write_full || write_ready;
-  assign head_write = pop_ptr != alloc_ptr && pop_head.answered && pop_head.ok && write_room;
-  assign pop_entry = pop_ptr != alloc_ptr && (pop_head.skipped || (pop_head.answered && (!pop_head.ok || write_room)));
-  assign write_done = write_full && write_ready;
-
-  // Offer each granted cell from a register. The stage select and the buffer manager's
-  // arbitration do not fit in one clock, and the cell still counts for its frame until it
-  // is written, so the verdict waits for the write.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_full <= 1'b0;
-    end else if (write_room) begin
-      write_full <= head_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_write) begin
-      write_tag <= pop_head.tag;
-      write_handle <= pop_head.handle;
-      write_data <= stage_data[pop_ptr[STAGE_W-1:0]];
-    end
-  end
-
-  assign write_valid = write_full;
+  assign write_valid = pop_ptr != alloc_ptr && pop_head.answered && pop_head.ok;
+  assign write_handle = pop_head.handle;
+  assign write_data = stage_data[pop_ptr[STAGE_W-1:0]];
+  assign pop_entry = pop_ptr != alloc_ptr && (pop_head.skipped || (pop_head.answered && (!pop_head.ok || write_ready)));
 
   // Record granted handles for the drain
   assign handle_write = answer_valid[ALLOC_LATENCY-1] && alloc_resp_valid && alloc_resp_ok;
@@ -348,7 +322,7 @@ module kgw_eth_ingress_rx
     .wr_data(alloc_resp_handle)
   );
 
-  // Advance the staging ring
+  // Staging ring
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       push_ptr <= '0;
@@ -383,7 +357,7 @@ module kgw_eth_ingress_rx
     end
   end
 
-  // Track up to two frames
+  // Frame bookkeeping, two frames per context at most
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       receive_tag <= 1'b1;
@@ -427,7 +401,7 @@ module kgw_eth_ingress_rx
         end
       end
 
-      // Record length, status and storing limits
+      // Frame length, status and storing limits
       if (beat && synced && tracked_now) begin
         if (cell_done && frame_stores && !push_cell) begin
           info[current_tag].storing <= 1'b0;
@@ -446,13 +420,13 @@ module kgw_eth_ingress_rx
         end
       end
 
-      // Store the parsed header
+      // Parsed header of the frame
       if (parse_start) begin
         info[start_tag].parsed <= 1'b1;
         info[start_tag].record.header <= parsed;
       end
 
-      // Take the account from the answer
+      // Identification answer fixes the account
       if (lookup_resp_valid) begin
         info[!lookup_tag].looked_up <= 1'b1;
         info[!lookup_tag].record.lookup <= lookup_resp;
@@ -460,12 +434,11 @@ module kgw_eth_ingress_rx
                                                                                        : ACCOUNT_PORT_TO_HOST;
       end
 
-      // Count each frame's cells not yet written
+      // Cells in the staging ring per frame
       for (int tag = 0; tag < 2; tag++) begin
         info[tag].in_stage <= info[tag].in_stage
                               + (STAGE_W + 1)'(push_cell && current_tag == 1'(tag))
-                              - (STAGE_W + 1)'(pop_entry && !head_write && pop_head.tag == 1'(tag))
-                              - (STAGE_W + 1)'(write_done && write_tag == 1'(tag));
+                              - (STAGE_W + 1)'(pop_entry && pop_head.tag == 1'(tag));
       end
 
       // Count granted cells, a refusal ends storing
@@ -497,7 +470,7 @@ module kgw_eth_ingress_rx
     end
   end
 
-  // Report the oldest frame, or an overrun without header or cells
+  // An overrun frame is reported with no header and no cells
   always_comb begin
     frame = info[retire_tag].record;
     frame_valid = 1'b0;

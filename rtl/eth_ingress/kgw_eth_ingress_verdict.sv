@@ -90,7 +90,7 @@ module kgw_eth_ingress_verdict
   logic retire_congested;
   drop_reason_e retired_reason;
 
-  // Drive the recovery ports
+  // Recovery ports by context
   assign frer_express.req_valid = frer_valid[CONTEXT_EXPRESS];
   assign frer_express.req_stream = current[CONTEXT_EXPRESS].frame.lookup.stream;
   assign frer_express.req_tagged = current[CONTEXT_EXPRESS].frame.header.rtag;
@@ -106,7 +106,7 @@ module kgw_eth_ingress_verdict
   assign frer_resp_valid[CONTEXT_PREEMPT] = frer_preempt.resp_valid;
   assign frer_verdict[CONTEXT_PREEMPT] = frer_preempt.resp_verdict;
 
-  // Check up to the gate in reason order
+  // Checks up to the gate, in reason order
   for (genvar index = 0; index < NUM_CONTEXTS; index++) begin : g_check
     frame_end_t incoming;
     logic closed;
@@ -154,7 +154,7 @@ module kgw_eth_ingress_verdict
     end
   end
 
-  // Close sticky gates, a table write wins
+  // Sticky close, a table write in the same clock wins
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sticky_closed <= '0;
@@ -170,7 +170,7 @@ module kgw_eth_ingress_verdict
     end
   end
 
-  // Alternate meter requests between contexts
+  // Meter requests, alternating between contexts
   assign meter_pick = (step[0] == STEP_METER && step[1] == STEP_METER) ? !meter_last : step[1] == STEP_METER;
   assign meter_valid = step[meter_pick] == STEP_METER;
   assign meter_context = meter_pick;
@@ -185,7 +185,7 @@ module kgw_eth_ingress_verdict
     end
   end
 
-  // Step each context after the gate
+  // Per-context steps after the gate
   for (genvar index = 0; index < NUM_CONTEXTS; index++) begin : g_step
     logic meter_needed;
     logic recovery_needed;
@@ -235,7 +235,7 @@ module kgw_eth_ingress_verdict
       end
     end
 
-    // Ask for recovery after every other check
+    // Only a frame that passed every other check asks for recovery
     always_comb begin
       recovery_needed = current[index].reason == DROP_NONE && current[index].stream_known
                         && !current[index].frame.no_buffer;
@@ -263,7 +263,7 @@ module kgw_eth_ingress_verdict
   // Retire one frame at a time: the job first, then its events
   assign retire_pick = (step[0] == STEP_DONE && step[1] == STEP_DONE) ? !retire_last : step[1] == STEP_DONE;
 
-  // Send passing non-container frames to the host
+  // A passing frame that is no container goes to the host if its pending list has room
   assign retired_host = retired.reason == DROP_NONE && (retired.host || !retired.frame.lookup.filter.container);
   assign host_room = host_frame_free && $bits(host_cells_free)'(retired.frame.cells) <= host_cells_free;
 
@@ -323,7 +323,7 @@ module kgw_eth_ingress_verdict
 
   assign retire_release = retiring && !retire_job_done && (!job_valid || job_ready);
 
-  // Count a full pending list as congestion
+  // A host frame that found its pending list full counts as congested
   assign retired_reason = (retired_host && retire_congested) ? DROP_CONGESTED : retired.reason;
 
   always_ff @(posedge clk) begin

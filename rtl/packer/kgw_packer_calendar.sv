@@ -548,8 +548,7 @@ module kgw_packer_calendar
 
   kgw_fifo #(
     .WIDTH($bits(slot_fire_t)),
-    .DEPTH(4),
-    .HEAD_REGISTER(1'b1)
+    .DEPTH(4)
   ) u_fire_fifo (
     .clk(clk),
     .rst_n(rst_n),

@@ -53,7 +53,6 @@ module kgw_time_base
   logic [NANOS_W-1:0] nanos_q;
   logic [FRAC_W-1:0] fraction_q;
   logic [LINEAR_W-1:0] linear_q;
-  logic [HALF_W-1:0] linear_high_up_q;
   time_t monotonic_q;
   logic step_valid_q;
   logic [LINEAR_W-1:0] step_offset_q;
@@ -122,7 +121,6 @@ module kgw_time_base
   logic [FRAC_W:0] fraction_carry_sum_q;
   logic [FRAC_W:0] monotonic_carry_sum_q;
   logic [LINEAR_W-1:0] linear_plain[NUM_CARRIES];
-  logic [HALF_W-1:0] linear_plain_high_up[NUM_CARRIES];
   logic [NANOS_W:0] nanos_plain[NUM_CARRIES];
   logic nanos_in_last_window;
   logic [WINDOW_W:0] nanos_window_sum[NUM_CARRIES];
@@ -150,7 +148,6 @@ module kgw_time_base
   logic seconds_rolled_q;
   logic set_applied_q;
   logic [LINEAR_W-1:0] linear_stepped[NUM_CARRIES];
-  logic [HALF_W-1:0] linear_stepped_high_up[NUM_CARRIES];
   logic step_reached[NUM_CARRIES];
   logic [LINEAR_W-1:0] set_offset[NUM_CARRIES];
   logic [1:0] wrap_select;
@@ -427,31 +424,15 @@ module kgw_time_base
   end
 
   // Both carry cases in parallel, picked late by the carry
-  // The linear time is summed as two halves. Its upper half plus one is kept in a register beside
-  // it, so the carry of the lower half only picks an upper half that was summed in parallel.
   always_comb begin
     for (int c = 0; c < NUM_CARRIES; c++) begin
       logic [INCREMENT_W:0] increment;
-      logic [HALF_W:0] plain_low;
-      logic [HALF_W:0] stepped_low;
-      logic [HALF_W-1:0] stepped_high;
-      logic [HALF_W-1:0] stepped_high_carried;
-      logic [HALF_W-1:0] stepped_high_carried_up;
       increment = (c == 0) ? {1'b0, increment_ns} : increment_plus_one_q;
-      plain_low = {1'b0, linear_q[HALF_W-1:0]} + (HALF_W + 1)'(increment);
-      linear_plain[c] = {plain_low[HALF_W] ? linear_high_up_q : linear_q[LINEAR_W-1:HALF_W],
-                         plain_low[HALF_W-1:0]};
-      linear_plain_high_up[c] = plain_low[HALF_W] ? linear_high_up_q + 1'b1 : linear_high_up_q;
-      stepped_low = {1'b0, linear_q[HALF_W-1:0]} + {1'b0, step_linear_add_q[c][HALF_W-1:0]};
-      stepped_high = linear_q[LINEAR_W-1:HALF_W] + step_linear_add_q[c][LINEAR_W-1:HALF_W];
-      stepped_high_carried = linear_high_up_q + step_linear_add_q[c][LINEAR_W-1:HALF_W];
-      stepped_high_carried_up = linear_high_up_q + step_linear_add_q[c][LINEAR_W-1:HALF_W] + 1'b1;
-      linear_stepped[c] = {stepped_low[HALF_W] ? stepped_high_carried : stepped_high,
-                           stepped_low[HALF_W-1:0]};
-      linear_stepped_high_up[c] = stepped_low[HALF_W] ? stepped_high_carried_up : stepped_high_carried;
+      linear_plain[c] = linear_q + LINEAR_W'(increment);
       nanos_plain[c] = {1'b0, nanos_q} + (NANOS_W + 1)'(increment);
       nanos_window_sum[c] = {1'b0, nanos_q[WINDOW_W-1:0]} + increment;
       nanos_wrap[c] = nanos_in_last_window && nanos_window_sum[c][WINDOW_W];
+      linear_stepped[c] = linear_q + step_linear_add_q[c];
       step_reached[c] = step_threshold_q[c][LINEAR_W]
                         || linear_q >= step_threshold_q[c][LINEAR_W-1:0];
       set_offset[c] = set_base_q[c] - linear_q;
@@ -537,7 +518,6 @@ module kgw_time_base
       nanos_q <= '0;
       fraction_q <= '0;
       linear_q <= '0;
-      linear_high_up_q <= HALF_W'(1);
       monotonic_q <= '0;
       step_valid_q <= 1'b0;
       step_offset_q <= '0;
@@ -553,19 +533,16 @@ module kgw_time_base
         nanos_q <= set_nanos;
         fraction_q <= '0;
         linear_q <= set_linear_q;
-        linear_high_up_q <= set_linear_q[LINEAR_W-1:HALF_W] + 1'b1;
         step_offset_q <= set_offset[carry];
       end else if (apply_step) begin
         seconds_q <= seconds_stepped[wrap_select];
         nanos_q <= nanos_stepped[carry][wrap_select];
         fraction_q <= fraction_sum;
         linear_q <= linear_stepped[carry];
-        linear_high_up_q <= linear_stepped_high_up[carry];
         step_offset_q <= step_linear_q;
       end else begin
         fraction_q <= fraction_sum;
         linear_q   <= linear_plain[carry];
-        linear_high_up_q <= linear_plain_high_up[carry];
         if (nanos_wrap[carry]) begin
           seconds_q <= seconds_plus_one;
           nanos_q   <= NANOS_W'(nanos_window_sum[carry][WINDOW_W-1:0]);

@@ -105,68 +105,6 @@ module tb;
       .count(fifo4_count)
   );
 
-  // The same FIFOs with their head kept in a register
-  logic fifo_head_in_ready[NUM_FIFOS];
-  logic fifo_head_out_valid[NUM_FIFOS];
-  logic [FIFO_W-1:0] fifo_head_out_data[NUM_FIFOS];
-  int fifo_head_count[NUM_FIFOS];
-
-  logic [2:0] fifo5_head_count;
-  logic fifo1_head_count;
-  logic [2:0] fifo4_head_count;
-
-  assign fifo_head_count[0] = int'(fifo5_head_count);
-  assign fifo_head_count[1] = int'(fifo1_head_count);
-  assign fifo_head_count[2] = int'(fifo4_head_count);
-
-  kgw_fifo #(
-      .WIDTH(FIFO_W),
-      .DEPTH(5),
-      .HEAD_REGISTER(1'b1)
-  ) u_fifo5_head (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(fifo_in_valid),
-      .in_ready(fifo_head_in_ready[0]),
-      .in_data(fifo_in_data),
-      .out_valid(fifo_head_out_valid[0]),
-      .out_ready(fifo_out_ready),
-      .out_data(fifo_head_out_data[0]),
-      .count(fifo5_head_count)
-  );
-
-  kgw_fifo #(
-      .WIDTH(FIFO_W),
-      .DEPTH(1),
-      .HEAD_REGISTER(1'b1)
-  ) u_fifo1_head (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(fifo_in_valid),
-      .in_ready(fifo_head_in_ready[1]),
-      .in_data(fifo_in_data),
-      .out_valid(fifo_head_out_valid[1]),
-      .out_ready(fifo_out_ready),
-      .out_data(fifo_head_out_data[1]),
-      .count(fifo1_head_count)
-  );
-
-  kgw_fifo #(
-      .WIDTH(FIFO_W),
-      .DEPTH(4),
-      .HEAD_REGISTER(1'b1)
-  ) u_fifo4_head (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(fifo_in_valid),
-      .in_ready(fifo_head_in_ready[2]),
-      .in_data(fifo_in_data),
-      .out_valid(fifo_head_out_valid[2]),
-      .out_ready(fifo_out_ready),
-      .out_data(fifo_head_out_data[2]),
-      .count(fifo4_head_count)
-  );
-
   task automatic test_fifo();
     logic [FIFO_W-1:0] model[NUM_FIFOS][$];
     bit push[NUM_FIFOS];
@@ -174,7 +112,6 @@ module tb;
     int full_seen[NUM_FIFOS];
     int empty_seen[NUM_FIFOS];
     int pushes[NUM_FIFOS];
-    int head_checks[NUM_FIFOS];
     bit first_after_reset;
     int push_percent;
     int pop_percent;
@@ -184,7 +121,6 @@ module tb;
       full_seen[fifo] = 0;
       empty_seen[fifo] = 0;
       pushes[fifo] = 0;
-      head_checks[fifo] = 0;
     end
 
     for (int cycle = 0; cycle < 20000; cycle++) begin
@@ -201,9 +137,6 @@ module tb;
           for (int fifo = 0; fifo < NUM_FIFOS; fifo++) begin
             if (fifo_in_ready[fifo] || fifo_out_valid[fifo]) begin
               fail($sformatf("fifo %0d: in_ready or out_valid high in reset", fifo));
-            end
-            if (fifo_head_in_ready[fifo] || fifo_head_out_valid[fifo]) begin
-              fail($sformatf("fifo %0d with head register: in_ready or out_valid high in reset", fifo));
             end
           end
         end
@@ -254,19 +187,6 @@ module tb;
           fail($sformatf("fifo %0d: head %h, expected %h", fifo, fifo_out_data[fifo], model[fifo][0]
                ));
         end
-        // Check the head-register twin against the same model
-        if (fifo_head_count[fifo] != size || fifo_head_out_valid[fifo] != (size != 0)
-            || fifo_head_in_ready[fifo] != expect_ready) begin
-          fail($sformatf("fifo %0d with head register: count %0d, out_valid %0b, in_ready %0b with %0d held",
-                         fifo, fifo_head_count[fifo], fifo_head_out_valid[fifo], fifo_head_in_ready[fifo], size));
-        end
-        if (fifo_head_out_valid[fifo] && size != 0) begin
-          head_checks[fifo]++;
-          if (fifo_head_out_data[fifo] !== model[fifo][0]) begin
-            fail($sformatf("fifo %0d with head register: head %h, expected %h", fifo,
-                           fifo_head_out_data[fifo], model[fifo][0]));
-          end
-        end
         if (size == FIFO_DEPTH[fifo]) begin
           full_seen[fifo]++;
         end
@@ -294,13 +214,10 @@ module tb;
     fifo_in_valid  = 1'b0;
     fifo_out_ready = 1'b0;
     for (int fifo = 0; fifo < NUM_FIFOS; fifo++) begin
-      $display("fifo: depth %0d, %0d pushes, full in %0d cycles, empty in %0d cycles, %0d heads of the head-register twin checked",
-               FIFO_DEPTH[fifo], pushes[fifo], full_seen[fifo], empty_seen[fifo], head_checks[fifo]);
+      $display("fifo: depth %0d, %0d pushes, full in %0d cycles, empty in %0d cycles",
+               FIFO_DEPTH[fifo], pushes[fifo], full_seen[fifo], empty_seen[fifo]);
       if (full_seen[fifo] < 100 || empty_seen[fifo] < 100 || pushes[fifo] < 1000) begin
         fail($sformatf("fifo %0d: traffic did not reach full and empty often enough", fifo));
-      end
-      if (head_checks[fifo] < 1000) begin
-        fail($sformatf("fifo %0d: too few heads of the head-register twin checked", fifo));
       end
     end
   endtask
