@@ -1005,6 +1005,13 @@ package kgw_rx_pkg;
       return found;
     endfunction
 
+    // A backlog frame of the key that launches after the given time. The filter's first key can be another
+    // key of the same hash, so the backlog itself is searched.
+    function bit waits_later(int c, bit [29:0] key, bit [31:0] launch);
+      foreach (backlog[c][i]) if (backlog[c][i].key == key && !time_reached(launch, backlog[c][i].launch)) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // Place a frame in the backlog by the list rules; 0 when no list can take it. The filter entry of the
     // frame's hash holds it behind the latest launch of its hash once a frame of its own key or of a second key
     // has joined since the count was last zero.
@@ -1014,7 +1021,7 @@ package kgw_rx_pkg;
       bit [31:0] reached_list;
       bit held_back = filter_count[c][h] != 0 && (filter_mark[c][h] || filter_key[c][h] == entry.key);
       if (!given_back && held_back && !time_reached(launch, filter_launch[c][h])) begin
-        if (filter_key[c][h] == entry.key) review_same_id_held++;
+        if (waits_later(c, entry.key, launch)) review_same_id_held++;
         launch = filter_launch[c][h];
       end
       if (!given_back && time_reached(monotonic_now, launch) && latest_reached_list(c, reached_list)) begin

@@ -14,8 +14,9 @@ task automatic test_can_same_id_mix();
   int sources[$];
   int expected[$];
   int matched = 0;
+  int held_before;
   $display("can_same_id_mix: a 123-record container launching in 600 us fills channel 3's queue and backlog, with ID");
-  $display("can_same_id_mix: 0x123 at records 10, 60 and 110. Then 0x123 comes from a local forward and from streams");
+  $display("can_same_id_mix: 0x123 at records 40, 70 and 110. Then 0x123 comes from a local forward and from streams");
   $display("can_same_id_mix: launching 150 us and 300 us after their container time, both before the full container");
   rx_bring_up(10.0e6, 10.0e6);
   rx_stream(83, 6'(1 << channel), 0);
@@ -27,12 +28,14 @@ task automatic test_can_same_id_mix();
     due_first_feed_forwards();
   join_none
 
-  // The full container; record r of every 0x123 is its source order
+  // Place 0x123 past the 32 queued records only. A queued frame of the ID would raise a later copy's launch at
+  // the queue already, and the backlog filter would then have nothing to hold.
   start_ns = rx_linear;
+  held_before = rx.review_same_id_held;
   full_launch = start_ns + 600_000;
   records.delete();
   for (int i = 0; i < BACKLOG_RECORDS; i++) begin
-    bit [28:0] id = (i == 10 || i == 60 || i == 110) ? repeated : fill_ids[$urandom_range(0, fill_ids.size() - 1)];
+    bit [28:0] id = (i == 40 || i == 70 || i == 110) ? repeated : fill_ids[$urandom_range(0, fill_ids.size() - 1)];
     records.push_back(rx_record(0, id, id > 29'h7FF, 1'b0, 4'd0));
     if (id == repeated) expected.push_back(0);
   end
@@ -60,6 +63,15 @@ task automatic test_can_same_id_mix();
   $display("can_same_id_mix: queued %0d and %0d in the backlog in %0d lists", rx.queue[channel].size(),
            rx.backlog[channel].size(), rx.lists_in_use(channel));
 
+  wait_until_ns(full_launch - 50_000);
+
+  // Check that each later 0x123 was held behind the backlog's
+  $display("can_same_id_mix: %0d frames of 0x123 held behind a later backlog frame of the ID",
+           rx.review_same_id_held - held_before);
+  if (rx.review_same_id_held - held_before != 3) begin
+    error($sformatf("can_same_id_mix: %0d frames of 0x123 held by the backlog filter, expected 3",
+                    rx.review_same_id_held - held_before));
+  end
   wait_until_ns(full_launch + 50_000);
   rx_drain(3_000_000);
 
