@@ -97,6 +97,9 @@ bit                irq_trace[longint];
 // Events made per bit, for the log
 int                irq_fired[IRQ_BITS];
 
+// Port of the meter, host drop and oversize stimuli
+int                irq_port;
+
 // Bit names in lower case, because the test runner takes any line with the upper-case word for an error
 function automatic string irq_name(int b);
   irq_bit_e value = irq_bit_e'(b);
@@ -292,13 +295,13 @@ endtask
 
 // Containers for the receive streams, sent on port A's express interface
 task automatic irq_container(int stream, bit [15:0] number, longint age_ns, int records, int channel = 0,
-                             int version = 1);
+                             int version = 1, int port = 0);
   ref_frame frames[$];
   ref_container container;
   for (int i = 0; i < records; i++) frames.push_back(rx_record(channel, 29'h040 + 29'(i), 1'b0, 1'b0, 4'd2));
   container = rx_container(stream, number, rx_linear - age_ns, frames);
   if (version != 1) container.bytes[24] = 8'(version);
-  rx_send(0, container.bytes);
+  rx_send(port, container.bytes);
 endtask
 
 // PTP event frame for the host on port A
@@ -377,34 +380,35 @@ task automatic irq_fire(int b);
     end
     IRQ_METER_RED: begin
       irq_counter(STAT_SET_STREAM, IRQ_STREAM_METER, DROP_METER_RED, count_before);
-      irq_container(IRQ_STREAM_METER, 16'(irq_fired[b]), 0, 0);
+      irq_container(IRQ_STREAM_METER, 16'(irq_fired[b]), 0, 0, 0, 1, irq_port);
       wait_ns(3000);
       irq_counter(STAT_SET_STREAM, IRQ_STREAM_METER, DROP_METER_RED, count_after);
-      irq_counted(b, "stream DROP_METER_RED", count_before, count_after);
+      irq_counted(b, $sformatf("stream DROP_METER_RED on port %s", irq_port ? "B" : "A"), count_before,
+                  count_after);
     end
     IRQ_HOST_FRAME_DROP: begin
-      irq_counter(STAT_SET_PORT, 0, DROP_CONGESTED, count_before);
+      irq_counter(STAT_SET_PORT, irq_port, DROP_CONGESTED, count_before);
       irq_host_out_stall(1'b1);
       count_after = count_before;
       for (int i = 0; i < 40 && count_after == count_before; i++) begin
         byte unsigned data[$];
         irq_ptp_bytes(i, data);
-        rx_send(0, data);
+        rx_send(irq_port, data);
         wait_ns(1000);
-        if (i % 4 == 3) irq_counter(STAT_SET_PORT, 0, DROP_CONGESTED, count_after);
+        if (i % 4 == 3) irq_counter(STAT_SET_PORT, irq_port, DROP_CONGESTED, count_after);
       end
-      irq_counter(STAT_SET_PORT, 0, DROP_CONGESTED, count_after);
-      irq_counted(b, "port A DROP_CONGESTED", count_before, count_after);
+      irq_counter(STAT_SET_PORT, irq_port, DROP_CONGESTED, count_after);
+      irq_counted(b, $sformatf("port %s DROP_CONGESTED", irq_port ? "B" : "A"), count_before, count_after);
       irq_host_out_stall(1'b0);
       wait_ns(10000);
     end
     IRQ_OVERSIZE: begin
-      irq_counter(STAT_SET_PORT, 0, DROP_OVERSIZE, count_before);
-      void'(host_send(host_frame(1, 2, 300)));
+      irq_counter(STAT_SET_PORT, irq_port, DROP_OVERSIZE, count_before);
+      void'(host_send(host_frame(1 << irq_port, 2, 300)));
       host_wait_sent();
       wait_ns(3000);
-      irq_counter(STAT_SET_PORT, 0, DROP_OVERSIZE, count_after);
-      irq_counted(b, "port A DROP_OVERSIZE", count_before, count_after);
+      irq_counter(STAT_SET_PORT, irq_port, DROP_OVERSIZE, count_after);
+      irq_counted(b, $sformatf("port %s DROP_OVERSIZE", irq_port ? "B" : "A"), count_before, count_after);
     end
     IRQ_CONTAINER_DISCARD: begin
       irq_register(WINDOW_UNPACKER, UNPACKER_DISCARDED, count_before);
@@ -508,7 +512,7 @@ task automatic irq_check_source(int b);
   bit [IRQ_BITS-1:0] value;
   longint high_before;
   longint rise_before;
-  $display("irq_sources: %s (bit %0d)", irq_name(b), b);
+  $display("irq_sources: %s (bit %0d)%s", irq_name(b), b, irq_port ? " on port B" : "");
 
   // Event with the enable off and every other bit enabled
   irq_clear(IRQ_ALL);
@@ -773,6 +777,125 @@ task automatic irq_meet_event(int b, longint apb_delay, longint clear_after, bit
   end
 endtask
 
+// Start a time step, a commit and a stale status of channel 3, each where asked, from a common start clock.
+// The step's start is the first clock whose time is IRQ_TRIO_LEAD_NS short of the armed target, and the commit
+// and the status follow at the given clocks after it, with no wait for an offset of 0. Returns the start clock.
+localparam longint IRQ_TRIO_LEAD_NS = 900;
+
+task automatic irq_trio(bit step, bit commit, bit stale, longint commit_after, longint stale_after,
+                        output longint start);
+  bit [31:0] word;
+  int id;
+  apb_response_t response;
+  longint steps = time_track.steps;
+  if (commit) table_write(TABLE_PACKER_STREAM, 203, '0);
+  if (step) begin
+    longint target = time_track.linear_ns + 5000;
+    host_arm_step(target, 1000);
+    while (time_track.linear_ns < target - IRQ_TRIO_LEAD_NS) @(negedge clk);
+  end else begin
+    irq_wait_clock(irq_clock + 2);
+  end
+  start = irq_clock;
+  fork
+    if (commit) begin
+      while (irq_clock < start + commit_after) @(negedge clk);
+      id = irq_queue(1'b1, GLOBAL_COMMIT, 32'h1);
+      host.wait_access(id, response);
+      do host.read_ok(GLOBAL_COMMIT_STATUS, word); while (word[0]);
+      staged = 0;
+      irq_fired[IRQ_COMMIT_DONE]++;
+    end
+    if (stale) begin
+      while (irq_clock < start + stale_after) @(negedge clk);
+      u_can.bus[3].controller.inject_status(4'd9, 1'b1);
+      irq_fired[IRQ_CAN_STALE_STATUS]++;
+    end
+    if (step) begin
+      for (int i = 0; i < 4000 && time_track.steps == steps; i++) @(posedge clk);
+      if (time_track.steps == steps) error("irq_sources: the armed step was not applied");
+      irq_fired[IRQ_TIME_STEP]++;
+    end
+  join
+  repeat (20) @(posedge clk);
+endtask
+
+// Events of the time base, the register unit and CAN egress set their bits in one clock. Each source's clocks
+// from its start to its bit are measured alone, then all three are started so that their bits meet, with one
+// bit enabled at a time and then all three.
+task automatic irq_check_coincident();
+  int order[$] = '{IRQ_TIME_STEP, IRQ_COMMIT_DONE, IRQ_CAN_STALE_STATUS};
+  bit [IRQ_BITS-1:0] all_three = '0;
+  longint delay[int];
+  longint start;
+  longint commit_after;
+  longint stale_after;
+  bit [IRQ_BITS-1:0] value;
+  $display("irq_sources: a time step, a commit and a stale CAN status setting their bits in one clock");
+  foreach (order[k]) all_three[order[k]] = 1'b1;
+  irq_possible[IRQ_COMMIT_DONE] = 1'b1;
+  irq_possible[IRQ_CAN_STALE_STATUS] = 1'b1;
+
+  // Measure each source twice with only its bit enabled, where the rise of irq is the set clock
+  foreach (order[k]) begin
+    int b = order[k];
+    longint measured[2];
+    for (int n = 0; n < 2; n++) begin
+      longint rise_before;
+      irq_clear(IRQ_ALL);
+      irq_enable(IRQ_BITS'(1) << b);
+      rise_before = irq_rise_clock;
+      irq_trio(b == IRQ_TIME_STEP, b == IRQ_COMMIT_DONE, b == IRQ_CAN_STALE_STATUS, 0, 0, start);
+      if (irq_rise_clock == rise_before) error($sformatf("irq_sources: irq did not rise for %s alone", irq_name(b)));
+      measured[n] = irq_rise_clock - start;
+    end
+    $display("irq_sources: %s set %0d and %0d clocks after its start", irq_name(b), measured[0], measured[1]);
+    if (measured[0] != measured[1]) begin
+      error($sformatf("irq_sources: %s set %0d and then %0d clocks after the same start", irq_name(b), measured[0],
+                      measured[1]));
+    end
+    delay[b] = measured[1];
+  end
+  commit_after = delay[IRQ_TIME_STEP] - delay[IRQ_COMMIT_DONE];
+  stale_after = delay[IRQ_TIME_STEP] - delay[IRQ_CAN_STALE_STATUS];
+  if (commit_after < 0 || stale_after < 0) begin
+    error($sformatf("irq_sources: the step's %0d clocks leave no room for the commit's %0d or the status's %0d",
+                    delay[IRQ_TIME_STEP], delay[IRQ_COMMIT_DONE], delay[IRQ_CAN_STALE_STATUS]));
+    return;
+  end
+
+  // All three started together, first with one bit enabled at a time, then with all three
+  for (int k = 0; k <= order.size(); k++) begin
+    bit [IRQ_BITS-1:0] enabled = (k < order.size()) ? (IRQ_BITS'(1) << order[k]) : all_three;
+    longint rise_before;
+    irq_clear(IRQ_ALL);
+    irq_enable(enabled);
+    rise_before = irq_rise_clock;
+    irq_trio(1'b1, 1'b1, 1'b1, commit_after, stale_after, start);
+    irq_read(value);
+    $display("irq_sources: events together with enable 0x%05h: irq rose %0d clocks after the start, IRQ_STATUS 0x%05h",
+             enabled, irq_rise_clock - start, value);
+    if (irq_rise_clock == rise_before || irq_rise_clock != start + delay[IRQ_TIME_STEP]) begin
+      error($sformatf("irq_sources: with enable 0x%05h irq rose in clock %0d, the bits met in clock %0d", enabled,
+                      irq_rise_clock, start + delay[IRQ_TIME_STEP]));
+    end
+    if (value != all_three) begin
+      error($sformatf("irq_sources: IRQ_STATUS 0x%05h after three events in one clock, expected 0x%05h", value,
+                      all_three));
+    end
+  end
+
+  // One write clears the three bits
+  irq_clear(all_three);
+  irq_read(value);
+  if (value != 0 || irq !== 1'b0) begin
+    error($sformatf("irq_sources: IRQ_STATUS 0x%05h and irq %b after clearing the three bits", value, irq));
+  end
+  irq_possible[IRQ_COMMIT_DONE] = 1'b0;
+  irq_possible[IRQ_CAN_STALE_STATUS] = 1'b0;
+  irq_enable('0);
+endtask
+
 // Reset in mid-traffic with bits set and enabled, and an IRQ_STATUS read waiting through the init sweep
 task automatic irq_check_reset();
   bit [IRQ_BITS-1:0] value;
@@ -930,7 +1053,13 @@ task automatic irq_configure();
   add_exact_rule(1, 1'b0, 29'h333, stream_action(IRQ_STREAM_REFUSED));
   add_exact_rule(5, 1'b0, 29'h555, stream_action(IRQ_STREAM_EXPIRED));
 
-  // Receive streams on port A
+  // Receive streams on port A, and the metered stream on port B as well
+  rx_identify(1, rx_destination(IRQ_STREAM_METER), rx_vid(IRQ_STREAM_METER), IRQ_STREAM_METER);
+  filter = rx_open_filter();
+  filter.meter_enable = 1'b1;
+  filter.meter = IRQ_METER;
+  rx_set_filter(1, IRQ_STREAM_METER, filter);
+  rx_set_meter(1, IRQ_METER, meter);
   for (int s = IRQ_STREAM_METER; s <= IRQ_STREAM_FULL; s++) begin
     if (s == IRQ_STREAM_REFUSED || s == IRQ_STREAM_EXPIRED) continue;
     rx_identify(0, rx_destination(s), rx_vid(s), s);
@@ -950,8 +1079,9 @@ task automatic irq_configure();
   rx_set_map(IRQ_STREAM_DISCARD, 6'b000100, 1000);
   rx_set_map(IRQ_STREAM_FULL, 6'(1 << IRQ_FULL_CHANNEL), 1000);
 
-  // Class 2 of port A takes frames of up to 200 bytes
+  // Class 2 of each port takes frames of up to 200 bytes
   host_set_class(0, 2, 1'b0, 200);
+  host_set_class(1, 2, 1'b0, 200);
   table_commit();
 
   // Channel 4 keeps no backlog and sends none, so frames past its 32 queue entries are dropped
@@ -975,6 +1105,7 @@ task automatic test_irq_sources();
                      IRQ_METER_RED, IRQ_HOST_FRAME_DROP, IRQ_OVERSIZE, IRQ_CONTAINER_DISCARD, IRQ_CAN_LATE,
                      IRQ_CAN_STALE_STATUS, IRQ_CAN_QUEUE_FULL, IRQ_TIMESTAMP_REPORT, IRQ_TIMESTAMP_LOST,
                      IRQ_HOST_IN_DROP};
+  int port_sources[$] = '{IRQ_METER_RED, IRQ_HOST_FRAME_DROP, IRQ_OVERSIZE};
   $display("irq_sources: every interrupt bit made to fire at the ports, with its enable off and on");
   bring_up();
   host.idle_percent = 0;
@@ -987,11 +1118,17 @@ task automatic test_irq_sources();
   irq_steps_expected = 1'b1;
   irq_check_source(IRQ_TIME_STEP);
   irq_meet(IRQ_TIME_STEP);
+  irq_check_coincident();
   irq_steps_expected = 1'b0;
 
   // Unit events
   irq_configure();
   foreach (sources[i]) irq_check_source(sources[i]);
+
+  // Events of the sources that either port makes, on port B
+  irq_port = 1;
+  foreach (port_sources[i]) irq_check_source(port_sources[i]);
+  irq_port = 0;
 
   irq_check_reset();
   for (int b = 0; b < IRQ_BITS; b++) $display("irq_sources: %s fired %0d times", irq_name(b), irq_fired[b]);
