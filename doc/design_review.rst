@@ -158,7 +158,7 @@ that covers it, or says that none does yet.
      - High
      - The egress descriptor carries the container time, and the scheduler
        does not select a container before it.
-     - ``egress_sched/container_time``
+     - ``egress_sched/container_time``, top ``built_early``
    * - 21
      - Frames waiting for a late launch fill the CAN transmit queue and
        delay an earlier launch behind them.

@@ -14,6 +14,7 @@ module review_cover (
   c_early_slot_after_past_base: cover property (@(posedge clk) disable iff (!rst_n) rose[8]);
   c_shared_window_offer: cover property (@(posedge clk) disable iff (!rst_n) rose[12]);
   c_class_flows_after_oversize: cover property (@(posedge clk) disable iff (!rst_n) rose[18]);
+  c_built_in_earlier_window: cover property (@(posedge clk) disable iff (!rst_n) rose[20]);
 
   // Buffer and local forwarding, from the tests and their egress model
   c_reservation_below_usage: cover property (@(posedge clk) disable iff (!rst_n) rose[11]);

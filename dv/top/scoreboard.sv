@@ -146,6 +146,10 @@ package kgw_scoreboard_pkg;
     int            review_shared_window_offer;
     int            review_early_slot_after_past_base;
     int            review_class_flows_after_oversize;
+    int            review_built_in_earlier_window;
+
+    // Containers offered before their container time, which the test that makes the case checks
+    int            offers_before_container_time;
 
     // Last container time dropped as oversize, per class, and its stream
     longint        oversize_drop_ns[int];
@@ -648,6 +652,21 @@ package kgw_scoreboard_pkg;
         error($sformatf("port %0d container of stream %0d offered at %0d ns outside a window of class %0d", p,
                         slot.stream, frame.offer_ns, tc));
         return;
+      end
+
+      // Count an offer before the container time, and one that waited while built in an earlier window
+      begin
+        longint build_ns = slot.container_time - lead_at(slot.container_time);
+        longint earlier_open;
+        longint earlier_close;
+        if (frame.offer_ns < slot.container_time) begin
+          offers_before_container_time++;
+          $display("scoreboard: port %0d container of stream %0d offered at %0d ns, before its container time %0d ns", p,
+                   slot.stream, frame.offer_ns, slot.container_time);
+        end else if (window_at(p, tc, build_ns, earlier_open, earlier_close) && earlier_close >= 0 &&
+                     earlier_close <= slot.container_time) begin
+          review_built_in_earlier_window++;
+        end
       end
 
       // Guard band: the frame ends on the wire before the gate closes

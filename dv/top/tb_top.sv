@@ -915,6 +915,7 @@ module tb;
   `include "tests/smoke.sv"
   `include "tests/replication.sv"
   `include "tests/slot_lead.sv"
+  `include "tests/built_early.sv"
   `include "tests/packing.sv"
   `include "tests/shared_window.sv"
   `include "tests/isolation.sv"
@@ -984,6 +985,7 @@ module tb;
       review_now[8] = sb.review_early_slot_after_past_base;
       review_now[12] = sb.review_shared_window_offer;
       review_now[18] = sb.review_class_flows_after_oversize;
+      review_now[20] = sb.review_built_in_earlier_window;
     end
     review_now[11] = review_reservation_below_usage;
     review_now[17] = review_forward_beside_blocked;
@@ -1039,6 +1041,7 @@ module tb;
   `KGW_TEST(first_calendar)
   `KGW_TEST(replication)
   `KGW_TEST(slot_lead)
+  `KGW_TEST(built_early)
   `KGW_TEST(packing)
   `KGW_TEST(shared_window)
   `KGW_TEST(isolation)
