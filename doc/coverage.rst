@@ -202,6 +202,12 @@ model in that clock.
      - A container of a class is offered within one cycle after a container
        of another stream of that class was dropped as oversize
      - Review finding 18
+   * - ``c_built_in_earlier_window``
+     - Scoreboard
+     - A container whose build time (its container time less the packing
+       lead) falls in an earlier window of its class is offered at or after
+       its container time
+     - Review finding 20
    * - ``c_duplicate_after_step``
      - Receive model
      - Recovery discards a duplicate after a forward time step
@@ -218,8 +224,9 @@ model in that clock.
      - Review finding 23
    * - ``c_same_id_held``
      - Receive model
-     - A frame of an ID that waits in the backlog, due earlier than it,
-       joins the backlog behind it with the later launch time
+     - A frame of an ID that waits in the backlog, due earlier than a backlog
+       frame of that ID, joins the backlog behind it with the later launch
+       time
      - Review finding 24
    * - ``c_give_back_while_held``
      - Receive model
@@ -239,17 +246,41 @@ model in that clock.
 Findings 13, 14 and 16 have no cover point, because each is a budget (the
 container build time, the latency bound and the simulation time) that a test
 or the CI run measures rather than a case that a condition at the ports can
-show. Finding 20 has no cover point either. Its case is a container that is
-built while an earlier window of its class is still open, and no top-level
-test makes that stimulus (only the egress scheduler's own testbench does, in
-``egress_sched/container_time``). A point counting it in the scoreboard was
-tried and was not reached by the transmit-side tests.
+show.
+
+The scoreboard counts a container offered before its container time, and
+``c_built_in_earlier_window`` counts one that was built in an earlier window
+of its class and still waited. The test ``built_early`` makes that case in
+each of its 4 cycles (class 7 open from 40 to 55 us and from 60 to 80 us, a
+slot at 60 us, a lead of 10 us) and fails on any offer before the container
+time.
+The other transmit tests count such offers without failing on them, because
+they have not been run with that count as an error.
+
+``c_same_id_held`` was first not reached in ``can_same_id_mix`` for two
+reasons. The test placed one frame of ID 0x123 among the 32 queued records,
+so the queue's same-ID rule had already raised each later copy's launch time
+before it reached the backlog, and the filter had nothing to hold. The
+condition also took the ID from the filter entry's first key, which in that
+test is often ID 0x055 of the same hash. The test now places 0x123 only past
+the queued records, and the condition looks for a backlog frame of the
+frame's own ID that launches later. ``c_give_back_while_held`` counted zero
+because every frame of ``can_backlog_abort`` launched together, and an entry
+is given back only for an earlier list. That test now first puts a frame due
+in 30 us into the controller behind a node that holds the bus, and three
+frames launching 300 us after the container into the queue, which are given
+back while the frame waits.
 
 In the whole test command, ``c_other_link_passed`` counted 5,
-``c_limit_drop_beside_delivery`` 68 and ``c_launch_kept_over_step`` 3, while
-``c_give_back_while_held`` (``can_backlog_abort``) counted zero. ``c_same_id_held`` was
-not reached in ``can_same_id_mix``. Both unreached points are listed in
-``dv/coverage_known.tsv``, the file of cover points that no test reaches yet,
+``c_limit_drop_beside_delivery`` 68 and ``c_launch_kept_over_step`` 3. In
+single runs of the changed tests, ``c_same_id_held`` counted 3 in
+``can_same_id_mix`` (the local forward and the copies of streams 84 and 85),
+``c_give_back_while_held`` 1 in ``can_backlog_abort`` (the three entries are
+given back in one clock) and ``c_built_in_earlier_window`` 4 in
+``built_early``. Each of the three counted zero in the other tests run with
+them (``smoke``, ``irq_sources`` and the other two).
+
+``dv/coverage_known.tsv`` lists the cover points that no test reaches yet,
 each with its reason. ``make coverage`` reports a listed point with a count of
 zero as a known issue and does not fail on it, and it fails on a listed point
 that a test has reached, or that no database holds, so that the list stays
