@@ -48,6 +48,9 @@ package kgw_rx_pkg;
   localparam int EXCHANGE_AHEAD_NS = 4096;
   localparam int BACKLOG_LISTS = 8;
 
+  // No exchange at this many backlog frames, the largest count CHANNEL_STATUS can show
+  localparam int EXCHANGE_BACKLOG_MAX = 255;
+
   // Clocks from a container's last beat to the end of its first pass, before the per-record and per-cell time
   localparam int FIRST_PASS_CLOCKS = 150;
 
@@ -1168,7 +1171,8 @@ package kgw_rx_pkg;
       return best;
     endfunction
 
-    // Refill the queue from the backlog, and exchange a not yet due entry for a frame of the earliest list
+    // Refill the queue from the backlog, and exchange a not yet due entry for a frame of the earliest list. The
+    // exchange needs fewer than eight lists in use and fewer than 255 backlog frames.
     function void update_places(int c);
       forever begin
         int head = backlog_head(c);
@@ -1181,6 +1185,7 @@ package kgw_rx_pkg;
           continue;
         end
         if ($signed(entry.launch - monotonic_now) > EXCHANGE_AHEAD_NS || lists_in_use(c) >= BACKLOG_LISTS) break;
+        if (backlog[c].size() >= EXCHANGE_BACKLOG_MAX) break;
         begin
           int back = give_back_choice(c, entry.launch);
           rx_tx_entry other;

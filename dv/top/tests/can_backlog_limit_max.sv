@@ -26,11 +26,14 @@ task automatic test_can_backlog_limit_max();
   int seen[int];
   int repeats = 0;
   int per_stream[int];
+  int short_queue_reads = 0;
   int given_before;
+  int dropped_before;
+  int modelled_before;
   $display("can_backlog_limit_max: channel 1's backlog limit set to 255 and a babbling node holds its bus. Streams 88");
   $display("can_backlog_limit_max: and 89 send 123 records launching at 600 us, stream 90 123 at 150 us: 32 queue,");
-  $display("can_backlog_limit_max: 255 wait and 82 drop. Stream 90's list then takes every queue entry by exchange,");
-  $display("can_backlog_limit_max: and stream 91's 123 records, sent after that, are all dropped");
+  $display("can_backlog_limit_max: 255 wait and 82 drop. At 255 backlog frames no exchange is made, so stream 90's");
+  $display("can_backlog_limit_max: due frames wait for an entry, and stream 91's 123 records, sent then, are all dropped");
   rx_bring_up(10.0e6, 10.0e6);
   watchdog_clocks = 2_000_000;
   foreach (streams[i]) rx_stream(streams[i], 6'(1 << channel), 0);
@@ -67,26 +70,30 @@ task automatic test_can_backlog_limit_max();
                     status[5:0], status[23:16], kgw_rx_pkg::QUEUE_ENTRIES, BACKLOG_LIMIT_MAX));
   end
 
-  // Read the backlog count through the exchanges, each of which gives an entry back to the full backlog
+  // Read the status across the exchange lead of stream 90's list, where the full backlog holds the exchange
   wait_until_ns(early_launch - kgw_rx_pkg::EXCHANGE_AHEAD_NS - 1_000);
   while (rx_linear < early_launch - kgw_rx_pkg::EXCHANGE_AHEAD_NS + 3_000) begin
     reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
     reads++;
     if (status[23:16] < lowest) lowest = status[23:16];
     if (status[23:16] != 8'(BACKLOG_LIMIT_MAX)) short_reads++;
+    if (status[5:0] != 6'(kgw_rx_pkg::QUEUE_ENTRIES)) short_queue_reads++;
   end
-  $display("can_backlog_limit_max: %0d status reads through %0d exchanges, backlog count %0d at the lowest", reads,
-           rx.given_back - given_before, lowest);
-  if (rx.given_back - given_before != kgw_rx_pkg::QUEUE_ENTRIES) begin
-    error($sformatf("can_backlog_limit_max: %0d queue entries given back, expected %0d", rx.given_back - given_before,
-                    kgw_rx_pkg::QUEUE_ENTRIES));
+  $display("can_backlog_limit_max: %0d status reads through the exchange lead, %0d exchanges modelled, backlog count %0d at the lowest",
+           reads, rx.given_back - given_before, lowest);
+  if (rx.given_back - given_before != 0) begin
+    error($sformatf("can_backlog_limit_max: %0d queue entries given back with 255 backlog frames, expected none",
+                    rx.given_back - given_before));
   end
-  if (short_reads != 0) begin
-    error($sformatf("can_backlog_limit_max: %0d of %0d status reads show fewer than 255 backlog frames (lowest %0d) while the exchanges keep 255",
-                    short_reads, reads, lowest));
+  if (short_reads != 0 || short_queue_reads != 0) begin
+    error($sformatf("can_backlog_limit_max: of %0d status reads, %0d show fewer than 255 backlog frames (lowest %0d) and %0d fewer than %0d queued",
+                    reads, short_reads, lowest, short_queue_reads, kgw_rx_pkg::QUEUE_ENTRIES));
   end
 
-  // A container after the exchanges finds the backlog full
+  // Send a container while the backlog holds 255 frames and check each of its frames dropped and counted
+  read_counter(STAT_SET_CHANNEL, channel, DROP_TX_QUEUE_FULL, value);
+  dropped_before = value;
+  modelled_before = rx.tx_queue_full[channel];
   begin
     ref_frame records[$];
     ref_container container;
@@ -94,6 +101,13 @@ task automatic test_can_backlog_limit_max();
     container = rx_container(flood_stream, 16'd1, late_launch, records);
     rx_send(1, container.bytes);
     wait_ns(20_000);
+  end
+  read_counter(STAT_SET_CHANNEL, channel, DROP_TX_QUEUE_FULL, value);
+  $display("can_backlog_limit_max: stream %0d's container at 255 backlog frames, %0d counted and %0d modelled as transmit queue full",
+           flood_stream, value - dropped_before, rx.tx_queue_full[channel] - modelled_before);
+  if (value - dropped_before != BACKLOG_RECORDS || rx.tx_queue_full[channel] - modelled_before != BACKLOG_RECORDS) begin
+    error($sformatf("can_backlog_limit_max: stream %0d's container counted %0d and modelled %0d as transmit queue full, expected %0d",
+                    flood_stream, value - dropped_before, rx.tx_queue_full[channel] - modelled_before, BACKLOG_RECORDS));
   end
 
   // Check the drops, each counted once
@@ -109,9 +123,22 @@ task automatic test_can_backlog_limit_max();
     if (value != 0) error($sformatf("can_backlog_limit_max: stream %0d counted %0d copies refused a buffer", streams[i], value));
   end
 
-  // Release the bus and let the channel drain
+  // Release the bus and check that stream 90's due frames wait until the queued entries launch and free
   babbler.stop_ns = $realtime;
-  $display("can_backlog_limit_max: babble stopped, channel 1 drains");
+  $display("can_backlog_limit_max: babble stopped, no frame leaves channel 1 before the queued frames launch at 600 us");
+  wait_until_ns(late_launch - 2_000);
+  reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
+  $display("can_backlog_limit_max: channel 1 status 0x%08h before 600 us, %0d frames sent on the bus", status,
+           u_can.bus[channel].controller.frames_sent);
+  if (u_can.bus[channel].controller.frames_sent != 0 || status[5:0] != 6'(kgw_rx_pkg::QUEUE_ENTRIES) ||
+      status[23:16] != 8'(BACKLOG_LIMIT_MAX)) begin
+    error($sformatf("can_backlog_limit_max: before 600 us channel 1 sent %0d frames and holds %0d queued and %0d in the backlog, expected 0, %0d and %0d",
+                    u_can.bus[channel].controller.frames_sent, status[5:0], status[23:16], kgw_rx_pkg::QUEUE_ENTRIES,
+                    BACKLOG_LIMIT_MAX));
+  end
+
+  // Let the channel drain
+  $display("can_backlog_limit_max: channel 1 drains");
   rx_drain(4_000_000);
 
   // Check each held frame sent once, and only the frames past the limit dropped
