@@ -181,7 +181,7 @@ that covers it, or says that none does yet.
      - High
      - Each channel's backlog has a frame limit (``BACKLOG_LIMIT``), and a
        frame above it is dropped as "tx queue full".
-     - ``can_egress/backlog_limit``, top ``can_babble_backlog`` (a channel held by a babbling node drops above its limit while the same stream's healthy channel drops nothing)
+     - ``can_egress/backlog_limit``, top ``can_babble_backlog`` (a channel held by a babbling node drops above its limit while the same stream's healthy channel drops nothing) and ``can_backlog_limit_max`` (at the largest limit of 255 the frames above it are dropped and counted, and every held frame leaves once)
    * - 24
      - An ID waiting in the backlog is passed by a later frame of the same
        ID from a local forward or a shorter-latency stream that is due
