@@ -278,7 +278,9 @@ single runs of the changed tests, ``c_same_id_held`` counted 3 in
 ``c_give_back_while_held`` 1 in ``can_backlog_abort`` (the three entries are
 given back in one clock) and ``c_built_in_earlier_window`` 4 in
 ``built_early``. Each of the three counted zero in the other tests run with
-them (``smoke``, ``irq_sources`` and the other two).
+them (``smoke``, ``irq_sources`` and the other two). Over the whole test
+command they counted 3, 1 and 1,020, because containers of other transmit
+tests also wait after a build in an earlier window of their class.
 
 ``dv/coverage_known.tsv`` lists the cover points that no test reaches yet,
 each with its reason. ``make coverage`` reports a listed point with a count of
