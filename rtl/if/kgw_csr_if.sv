@@ -13,24 +13,24 @@ interface kgw_csr_if;
   logic [31:0] resp_rdata;
 
   modport master(
-    output req_valid,
-    output req_write,
-    output req_addr,
-    output req_wdata,
-    input req_ready,
-    input resp_valid,
-    input resp_error,
-    input resp_rdata
+      output req_valid,
+      output req_write,
+      output req_addr,
+      output req_wdata,
+      input req_ready,
+      input resp_valid,
+      input resp_error,
+      input resp_rdata
   );
 
   modport unit(
-    input req_valid,
-    input req_write,
-    input req_addr,
-    input req_wdata,
-    output req_ready,
-    output resp_valid,
-    output resp_error,
-    output resp_rdata
+      input req_valid,
+      input req_write,
+      input req_addr,
+      input req_wdata,
+      output req_ready,
+      output resp_valid,
+      output resp_error,
+      output resp_rdata
   );
 endinterface

@@ -18,24 +18,24 @@ interface kgw_cycle_if;
   logic restart;
 
   modport timer(
-    output running,
-    output cycle_time,
-    output base_time,
-    output packing_lead,
-    output change_armed,
-    output next_cycle_time,
-    output next_base_time,
-    output restart
+      output running,
+      output cycle_time,
+      output base_time,
+      output packing_lead,
+      output change_armed,
+      output next_cycle_time,
+      output next_base_time,
+      output restart
   );
 
   modport follower(
-    input running,
-    input cycle_time,
-    input base_time,
-    input packing_lead,
-    input change_armed,
-    input next_cycle_time,
-    input next_base_time,
-    input restart
+      input running,
+      input cycle_time,
+      input base_time,
+      input packing_lead,
+      input change_armed,
+      input next_cycle_time,
+      input next_base_time,
+      input restart
   );
 endinterface

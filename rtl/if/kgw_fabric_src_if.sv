@@ -4,25 +4,25 @@ interface kgw_fabric_src_if;
   import kgw_pkg::*;
 
   // One lane per virtual channel
-  logic [NUM_VCS-1:0] valid;
-  logic [NUM_VCS-1:0] ready;
+  logic  [NUM_VCS-1:0] valid;
+  logic  [NUM_VCS-1:0] ready;
   flit_t [NUM_VCS-1:0] flit;
 
   modport producer(
-    output valid,
-    output flit,
-    input ready
+      output valid,
+      output flit,
+      input ready
   );
 
   modport fabric(
-    input valid,
-    input flit,
-    output ready
+      input valid,
+      input flit,
+      output ready
   );
 
   modport monitor(
-    input valid,
-    input flit,
-    input ready
+      input valid,
+      input flit,
+      input ready
   );
 endinterface

@@ -8,14 +8,14 @@ interface kgw_stat_if;
   stat_event_t event_data;
 
   modport reporter(
-    output valid,
-    output event_data,
-    input ready
+      output valid,
+      output event_data,
+      input ready
   );
 
   modport collector(
-    input valid,
-    input event_data,
-    output ready
+      input valid,
+      input event_data,
+      output ready
   );
 endinterface

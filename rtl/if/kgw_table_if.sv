@@ -19,30 +19,30 @@ interface kgw_table_if;
   logic paused;
 
   modport master(
-    output req_valid,
-    output req_write,
-    output req_table,
-    output req_index,
-    output req_data,
-    input req_ready,
-    input resp_valid,
-    input resp_error,
-    input resp_data,
-    output pause_request,
-    input paused
+      output req_valid,
+      output req_write,
+      output req_table,
+      output req_index,
+      output req_data,
+      input req_ready,
+      input resp_valid,
+      input resp_error,
+      input resp_data,
+      output pause_request,
+      input paused
   );
 
   modport unit(
-    input req_valid,
-    input req_write,
-    input req_table,
-    input req_index,
-    input req_data,
-    output req_ready,
-    output resp_valid,
-    output resp_error,
-    output resp_data,
-    input pause_request,
-    output paused
+      input req_valid,
+      input req_write,
+      input req_table,
+      input req_index,
+      input req_data,
+      output req_ready,
+      output resp_valid,
+      output resp_error,
+      output resp_data,
+      input pause_request,
+      output paused
   );
 endinterface

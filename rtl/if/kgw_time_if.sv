@@ -17,22 +17,22 @@ interface kgw_time_if;
   logic [LINEAR_W-1:0] step_offset;
 
   modport source(
-    output linear_ns,
-    output fraction,
-    output seconds,
-    output nanos,
-    output monotonic_ns,
-    output step_valid,
-    output step_offset
+      output linear_ns,
+      output fraction,
+      output seconds,
+      output nanos,
+      output monotonic_ns,
+      output step_valid,
+      output step_offset
   );
 
   modport sink(
-    input linear_ns,
-    input fraction,
-    input seconds,
-    input nanos,
-    input monotonic_ns,
-    input step_valid,
-    input step_offset
+      input linear_ns,
+      input fraction,
+      input seconds,
+      input nanos,
+      input monotonic_ns,
+      input step_valid,
+      input step_offset
   );
 endinterface

@@ -87,24 +87,26 @@ package kgw_pkg;
   localparam int unsigned RECORD_MAX_BYTES = 76;
   localparam int unsigned RECORD_LEN_W = 7;
 
-  function automatic logic [RECORD_LEN_W-1:0] record_bytes(input logic [DLC_W-1:0] dlc, input logic fdf);
+  function automatic logic [RECORD_LEN_W-1:0] record_bytes(input logic [DLC_W-1:0] dlc,
+                                                           input logic fdf);
     logic [6:0] data_bytes;
     data_bytes = dlc_to_bytes(dlc, fdf);
-    return RECORD_LEN_W'(RECORD_HEADER_BYTES) + RECORD_LEN_W'({data_bytes[6:2] + 5'(data_bytes[1:0] != 2'd0), 2'b00});
+    return RECORD_LEN_W'(RECORD_HEADER_BYTES)
+        + RECORD_LEN_W'({data_bytes[6:2] + 5'(data_bytes[1:0] != 2'd0), 2'b00});
   endfunction
 
   // Record word 0, most significant byte first on the wire
   typedef struct packed {
-    logic [7:0]          length;
-    logic [2:0]          channel;
-    logic                ide;
-    logic                fdf;
-    logic                brs;
-    logic                esi;
-    logic                reserved_flag;
-    logic [DLC_W-1:0]    dlc;
-    logic [3:0]          reserved_nibble;
-    logic [7:0]          reserved_byte;
+    logic [7:0]       length;
+    logic [2:0]       channel;
+    logic             ide;
+    logic             fdf;
+    logic             brs;
+    logic             esi;
+    logic             reserved_flag;
+    logic [DLC_W-1:0] dlc;
+    logic [3:0]       reserved_nibble;
+    logic [7:0]       reserved_byte;
   } record_word0_t;
 
   // Container frame
@@ -148,7 +150,7 @@ package kgw_pkg;
   } sink_e;
 
   typedef enum logic {
-    VC_SCHEDULED = 1'b0,
+    VC_SCHEDULED   = 1'b0,
     VC_BEST_EFFORT = 1'b1
   } vc_e;
 
@@ -179,12 +181,12 @@ package kgw_pkg;
 
   // Unpacker sink: one received container
   typedef struct packed {
-    logic [26:0]           reserved;
-    logic                  port;
-    stream_t               stream;
+    logic [26:0]            reserved;
+    logic                   port;
+    stream_t                stream;
     logic [FRAME_LEN_W-1:0] length;
-    logic [15:0]           sequence_number;
-    time_t                 rx_time;
+    logic [15:0]            sequence_number;
+    time_t                  rx_time;
   } desc_unpacker_t;
 
   // Ethernet egress sink: one frame for one port
@@ -226,29 +228,29 @@ package kgw_pkg;
 
   // Drop reasons, one statistics counter each
   typedef enum logic [4:0] {
-    DROP_NONE           = 5'd0,
-    DROP_NO_RULE        = 5'd1,
-    DROP_MALFORMED      = 5'd2,
-    DROP_POLICED        = 5'd3,
-    DROP_NO_BUFFER      = 5'd4,
-    DROP_CONGESTED      = 5'd5,
-    DROP_EXPIRED        = 5'd6,
-    DROP_TX_QUEUE_FULL  = 5'd7,
-    DROP_MAC_ERROR      = 5'd8,
-    DROP_LENGTH         = 5'd9,
-    DROP_FILTERED       = 5'd10,
-    DROP_GATE_CLOSED    = 5'd11,
-    DROP_METER_RED      = 5'd12,
-    DROP_FRER_DISCARD   = 5'd13,
-    DROP_BAD_VERSION    = 5'd14,
-    DROP_BAD_LENGTH     = 5'd15,
-    DROP_BAD_COUNT      = 5'd16,
-    DROP_BAD_DLC        = 5'd17,
-    DROP_TRUNCATED      = 5'd18,
-    DROP_OVERSIZE       = 5'd19,
-    DROP_NO_HOST        = 5'd20,
-    DROP_LATE           = 5'd21,
-    DROP_LAUNCH_RANGE   = 5'd22
+    DROP_NONE          = 5'd0,
+    DROP_NO_RULE       = 5'd1,
+    DROP_MALFORMED     = 5'd2,
+    DROP_POLICED       = 5'd3,
+    DROP_NO_BUFFER     = 5'd4,
+    DROP_CONGESTED     = 5'd5,
+    DROP_EXPIRED       = 5'd6,
+    DROP_TX_QUEUE_FULL = 5'd7,
+    DROP_MAC_ERROR     = 5'd8,
+    DROP_LENGTH        = 5'd9,
+    DROP_FILTERED      = 5'd10,
+    DROP_GATE_CLOSED   = 5'd11,
+    DROP_METER_RED     = 5'd12,
+    DROP_FRER_DISCARD  = 5'd13,
+    DROP_BAD_VERSION   = 5'd14,
+    DROP_BAD_LENGTH    = 5'd15,
+    DROP_BAD_COUNT     = 5'd16,
+    DROP_BAD_DLC       = 5'd17,
+    DROP_TRUNCATED     = 5'd18,
+    DROP_OVERSIZE      = 5'd19,
+    DROP_NO_HOST       = 5'd20,
+    DROP_LATE          = 5'd21,
+    DROP_LAUNCH_RANGE  = 5'd22
   } drop_reason_e;
 
   // Statistics events
@@ -262,28 +264,28 @@ package kgw_pkg;
 
   // Counters of each set: drop reasons take 0 to 31, events follow
   typedef enum logic [STAT_COUNTER_W-1:0] {
-    STAT_FRAMES_IN        = 6'd32,
-    STAT_FRAMES_OUT       = 6'd33,
-    STAT_FRER_PASSED      = 6'd34,
-    STAT_FRER_DISCARDED   = 6'd35,
+    STAT_FRAMES_IN         = 6'd32,
+    STAT_FRAMES_OUT        = 6'd33,
+    STAT_FRER_PASSED       = 6'd34,
+    STAT_FRER_DISCARDED    = 6'd35,
     STAT_FRER_OUT_OF_ORDER = 6'd36,
-    STAT_FRER_ROGUE       = 6'd37,
-    STAT_FRER_LOST        = 6'd38,
-    STAT_FRER_RESETS      = 6'd39,
-    STAT_FRER_TAGLESS     = 6'd40,
-    STAT_METER_YELLOW     = 6'd41,
-    STAT_LATE             = 6'd42,
-    STAT_STALE_STATUS     = 6'd43,
-    STAT_ABORTS           = 6'd44,
-    STAT_CONTAINERS       = 6'd45,
-    STAT_EMPTY_CONTAINERS = 6'd46,
-    STAT_BACKLOG          = 6'd47
+    STAT_FRER_ROGUE        = 6'd37,
+    STAT_FRER_LOST         = 6'd38,
+    STAT_FRER_RESETS       = 6'd39,
+    STAT_FRER_TAGLESS      = 6'd40,
+    STAT_METER_YELLOW      = 6'd41,
+    STAT_LATE              = 6'd42,
+    STAT_STALE_STATUS      = 6'd43,
+    STAT_ABORTS            = 6'd44,
+    STAT_CONTAINERS        = 6'd45,
+    STAT_EMPTY_CONTAINERS  = 6'd46,
+    STAT_BACKLOG           = 6'd47
   } stat_counter_e;
 
   typedef struct packed {
-    stat_set_e                  set;
-    logic [STREAM_W-1:0]        index;
-    logic [STAT_COUNTER_W-1:0]  counter;
+    stat_set_e                 set;
+    logic [STREAM_W-1:0]       index;
+    logic [STAT_COUNTER_W-1:0] counter;
   } stat_event_t;
 
   // Table access bus
@@ -331,9 +333,9 @@ package kgw_pkg;
   localparam int unsigned NUM_RX_CONTEXTS = 4;
 
   typedef enum logic [1:0] {
-    FRER_PASS      = 2'd0,
-    FRER_DISCARD   = 2'd1,
-    FRER_ROGUE     = 2'd2
+    FRER_PASS    = 2'd0,
+    FRER_DISCARD = 2'd1,
+    FRER_ROGUE   = 2'd2
   } frer_verdict_e;
 
   // Wrap-safe test that now is at or after target

@@ -3,104 +3,104 @@
 module kgw_top
   import kgw_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // CAN receive handover
-  input  logic [NUM_CAN-1:0]                   can_rx_valid,
-  output logic [NUM_CAN-1:0]                   can_rx_ready,
-  input  logic [NUM_CAN-1:0]                   can_rx_first,
-  input  logic [NUM_CAN-1:0]                   can_rx_last,
-  input  logic [NUM_CAN-1:0][31:0]             can_rx_data,
-  input  logic [NUM_CAN-1:0][CAN_ID_W-1:0]     can_rx_id,
-  input  logic [NUM_CAN-1:0]                   can_rx_ide,
-  input  logic [NUM_CAN-1:0]                   can_rx_fdf,
-  input  logic [NUM_CAN-1:0]                   can_rx_brs,
-  input  logic [NUM_CAN-1:0]                   can_rx_esi,
-  input  logic [NUM_CAN-1:0][DLC_W-1:0]        can_rx_dlc,
-  input  logic [NUM_CAN-1:0][31:0]             can_rx_timestamp,
+    // CAN receive handover
+    input  logic [NUM_CAN-1:0]               can_rx_valid,
+    output logic [NUM_CAN-1:0]               can_rx_ready,
+    input  logic [NUM_CAN-1:0]               can_rx_first,
+    input  logic [NUM_CAN-1:0]               can_rx_last,
+    input  logic [NUM_CAN-1:0][        31:0] can_rx_data,
+    input  logic [NUM_CAN-1:0][CAN_ID_W-1:0] can_rx_id,
+    input  logic [NUM_CAN-1:0]               can_rx_ide,
+    input  logic [NUM_CAN-1:0]               can_rx_fdf,
+    input  logic [NUM_CAN-1:0]               can_rx_brs,
+    input  logic [NUM_CAN-1:0]               can_rx_esi,
+    input  logic [NUM_CAN-1:0][   DLC_W-1:0] can_rx_dlc,
+    input  logic [NUM_CAN-1:0][        31:0] can_rx_timestamp,
 
-  // CAN transmit handover
-  output logic [NUM_CAN-1:0]                   can_tx_valid,
-  input  logic [NUM_CAN-1:0]                   can_tx_ready,
-  output logic [NUM_CAN-1:0]                   can_tx_first,
-  output logic [NUM_CAN-1:0]                   can_tx_last,
-  output logic [NUM_CAN-1:0][31:0]             can_tx_data,
-  output logic [NUM_CAN-1:0][CAN_ID_W-1:0]     can_tx_id,
-  output logic [NUM_CAN-1:0]                   can_tx_ide,
-  output logic [NUM_CAN-1:0]                   can_tx_fdf,
-  output logic [NUM_CAN-1:0]                   can_tx_brs,
-  output logic [NUM_CAN-1:0]                   can_tx_esi,
-  output logic [NUM_CAN-1:0][DLC_W-1:0]        can_tx_dlc,
-  output logic [NUM_CAN-1:0][TX_TAG_W-1:0]     can_tx_tag,
-  input  logic [NUM_CAN-1:0]                   can_tx_status_valid,
-  input  logic [NUM_CAN-1:0][TX_TAG_W-1:0]     can_tx_status_tag,
-  input  logic [NUM_CAN-1:0]                   can_tx_status_done,
-  output logic [NUM_CAN-1:0]                   can_tx_abort_request,
+    // CAN transmit handover
+    output logic [NUM_CAN-1:0]               can_tx_valid,
+    input  logic [NUM_CAN-1:0]               can_tx_ready,
+    output logic [NUM_CAN-1:0]               can_tx_first,
+    output logic [NUM_CAN-1:0]               can_tx_last,
+    output logic [NUM_CAN-1:0][        31:0] can_tx_data,
+    output logic [NUM_CAN-1:0][CAN_ID_W-1:0] can_tx_id,
+    output logic [NUM_CAN-1:0]               can_tx_ide,
+    output logic [NUM_CAN-1:0]               can_tx_fdf,
+    output logic [NUM_CAN-1:0]               can_tx_brs,
+    output logic [NUM_CAN-1:0]               can_tx_esi,
+    output logic [NUM_CAN-1:0][   DLC_W-1:0] can_tx_dlc,
+    output logic [NUM_CAN-1:0][TX_TAG_W-1:0] can_tx_tag,
+    input  logic [NUM_CAN-1:0]               can_tx_status_valid,
+    input  logic [NUM_CAN-1:0][TX_TAG_W-1:0] can_tx_status_tag,
+    input  logic [NUM_CAN-1:0]               can_tx_status_done,
+    output logic [NUM_CAN-1:0]               can_tx_abort_request,
 
-  // Ethernet express transmit
-  output logic [NUM_PORTS-1:0][31:0]           eth_tx_express_tdata,
-  output logic [NUM_PORTS-1:0][3:0]            eth_tx_express_tkeep,
-  output logic [NUM_PORTS-1:0]                 eth_tx_express_tlast,
-  output logic [NUM_PORTS-1:0]                 eth_tx_express_tvalid,
-  input  logic [NUM_PORTS-1:0]                 eth_tx_express_tready,
+    // Ethernet express transmit
+    output logic [NUM_PORTS-1:0][31:0] eth_tx_express_tdata,
+    output logic [NUM_PORTS-1:0][ 3:0] eth_tx_express_tkeep,
+    output logic [NUM_PORTS-1:0]       eth_tx_express_tlast,
+    output logic [NUM_PORTS-1:0]       eth_tx_express_tvalid,
+    input  logic [NUM_PORTS-1:0]       eth_tx_express_tready,
 
-  // Ethernet preemptable transmit
-  output logic [NUM_PORTS-1:0][31:0]           eth_tx_preempt_tdata,
-  output logic [NUM_PORTS-1:0][3:0]            eth_tx_preempt_tkeep,
-  output logic [NUM_PORTS-1:0]                 eth_tx_preempt_tlast,
-  output logic [NUM_PORTS-1:0]                 eth_tx_preempt_tvalid,
-  input  logic [NUM_PORTS-1:0]                 eth_tx_preempt_tready,
+    // Ethernet preemptable transmit
+    output logic [NUM_PORTS-1:0][31:0] eth_tx_preempt_tdata,
+    output logic [NUM_PORTS-1:0][ 3:0] eth_tx_preempt_tkeep,
+    output logic [NUM_PORTS-1:0]       eth_tx_preempt_tlast,
+    output logic [NUM_PORTS-1:0]       eth_tx_preempt_tvalid,
+    input  logic [NUM_PORTS-1:0]       eth_tx_preempt_tready,
 
-  // Ethernet express receive
-  input  logic [NUM_PORTS-1:0][31:0]           eth_rx_express_tdata,
-  input  logic [NUM_PORTS-1:0][3:0]            eth_rx_express_tkeep,
-  input  logic [NUM_PORTS-1:0]                 eth_rx_express_tlast,
-  input  logic [NUM_PORTS-1:0]                 eth_rx_express_tuser,
-  input  logic [NUM_PORTS-1:0]                 eth_rx_express_tvalid,
-  output logic [NUM_PORTS-1:0]                 eth_rx_express_tready,
+    // Ethernet express receive
+    input  logic [NUM_PORTS-1:0][31:0] eth_rx_express_tdata,
+    input  logic [NUM_PORTS-1:0][ 3:0] eth_rx_express_tkeep,
+    input  logic [NUM_PORTS-1:0]       eth_rx_express_tlast,
+    input  logic [NUM_PORTS-1:0]       eth_rx_express_tuser,
+    input  logic [NUM_PORTS-1:0]       eth_rx_express_tvalid,
+    output logic [NUM_PORTS-1:0]       eth_rx_express_tready,
 
-  // Ethernet preemptable receive
-  input  logic [NUM_PORTS-1:0][31:0]           eth_rx_preempt_tdata,
-  input  logic [NUM_PORTS-1:0][3:0]            eth_rx_preempt_tkeep,
-  input  logic [NUM_PORTS-1:0]                 eth_rx_preempt_tlast,
-  input  logic [NUM_PORTS-1:0]                 eth_rx_preempt_tuser,
-  input  logic [NUM_PORTS-1:0]                 eth_rx_preempt_tvalid,
-  output logic [NUM_PORTS-1:0]                 eth_rx_preempt_tready,
+    // Ethernet preemptable receive
+    input  logic [NUM_PORTS-1:0][31:0] eth_rx_preempt_tdata,
+    input  logic [NUM_PORTS-1:0][ 3:0] eth_rx_preempt_tkeep,
+    input  logic [NUM_PORTS-1:0]       eth_rx_preempt_tlast,
+    input  logic [NUM_PORTS-1:0]       eth_rx_preempt_tuser,
+    input  logic [NUM_PORTS-1:0]       eth_rx_preempt_tvalid,
+    output logic [NUM_PORTS-1:0]       eth_rx_preempt_tready,
 
-  // MAC merge hold request
-  output logic [NUM_PORTS-1:0]                 eth_hold_request,
+    // MAC merge hold request
+    output logic [NUM_PORTS-1:0] eth_hold_request,
 
-  // Host stream into the block
-  input  logic [31:0]                          host_in_tdata,
-  input  logic [3:0]                           host_in_tkeep,
-  input  logic                                 host_in_tlast,
-  input  logic                                 host_in_tvalid,
-  output logic                                 host_in_tready,
+    // Host stream into the block
+    input  logic [31:0] host_in_tdata,
+    input  logic [ 3:0] host_in_tkeep,
+    input  logic        host_in_tlast,
+    input  logic        host_in_tvalid,
+    output logic        host_in_tready,
 
-  // Host stream out of the block
-  output logic [31:0]                          host_out_tdata,
-  output logic [3:0]                           host_out_tkeep,
-  output logic                                 host_out_tlast,
-  output logic                                 host_out_tvalid,
-  input  logic                                 host_out_tready,
+    // Host stream out of the block
+    output logic [31:0] host_out_tdata,
+    output logic [ 3:0] host_out_tkeep,
+    output logic        host_out_tlast,
+    output logic        host_out_tvalid,
+    input  logic        host_out_tready,
 
-  // APB4 registers
-  input  logic                                 apb_psel,
-  input  logic                                 apb_penable,
-  input  logic                                 apb_pwrite,
-  input  logic [15:0]                          apb_paddr,
-  input  logic [31:0]                          apb_pwdata,
-  input  logic [3:0]                           apb_pstrb,
-  input  logic [2:0]                           apb_pprot,
-  output logic [31:0]                          apb_prdata,
-  output logic                                 apb_pready,
-  output logic                                 apb_pslverr,
+    // APB4 registers
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    input  logic [15:0] apb_paddr,
+    input  logic [31:0] apb_pwdata,
+    input  logic [ 3:0] apb_pstrb,
+    input  logic [ 2:0] apb_pprot,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pready,
+    output logic        apb_pslverr,
 
-  // Time and pulse outputs, interrupt
-  output logic [31:0]                          time_ns,
-  output logic                                 pulse_out,
-  output logic                                 irq
+    // Time and pulse outputs, interrupt
+    output logic [31:0] time_ns,
+    output logic        pulse_out,
+    output logic        irq
 );
 
   localparam int unsigned NUM_WINDOWS = 14;
@@ -186,16 +186,16 @@ module kgw_top
   localparam logic [NUM_SINKS-1:0] SINK_ABSENT = 6'b00_0000;
 
   // Unit boundaries
-  kgw_csr_if csr_windows [NUM_WINDOWS] ();
-  kgw_table_if table_units [NUM_TABLE_UNITS] ();
-  kgw_stat_if reporters [NUM_REPORTERS] ();
-  kgw_buf_if buf_clients [NUM_BUF_CLIENTS] ();
-  kgw_fabric_src_if sources [NUM_SOURCES] ();
-  kgw_fabric_sink_if sinks [NUM_SINKS] ();
+  kgw_csr_if csr_windows[NUM_WINDOWS] ();
+  kgw_table_if table_units[NUM_TABLE_UNITS] ();
+  kgw_stat_if reporters[NUM_REPORTERS] ();
+  kgw_buf_if buf_clients[NUM_BUF_CLIENTS] ();
+  kgw_fabric_src_if sources[NUM_SOURCES] ();
+  kgw_fabric_sink_if sinks[NUM_SINKS] ();
   kgw_time_if time_bus ();
-  kgw_cycle_if cycle [NUM_PORTS] ();
+  kgw_cycle_if cycle[NUM_PORTS] ();
   kgw_frer_gen_if frer_generate ();
-  kgw_frer_rec_if frer_contexts [NUM_RX_CONTEXTS] ();
+  kgw_frer_rec_if frer_contexts[NUM_RX_CONTEXTS] ();
 
   // Go operational once every unit is initialized
   logic init_time_base;
@@ -263,7 +263,9 @@ module kgw_top
       STAT_COUNTER_W'(DROP_BAD_COUNT),
       STAT_COUNTER_W'(DROP_BAD_DLC),
       STAT_COUNTER_W'(DROP_TRUNCATED),
-      STAT_COUNTER_W'(DROP_LAUNCH_RANGE): container_discard = reported[REPORTER_UNPACKER];
+      STAT_COUNTER_W'(DROP_LAUNCH_RANGE): begin
+        container_discard = reported[REPORTER_UNPACKER];
+      end
       default: container_discard = 1'b0;
     endcase
   end
@@ -306,118 +308,118 @@ module kgw_top
 
   // Registers and tables
   kgw_regs #(
-    .NUM_WINDOWS(NUM_WINDOWS),
-    .NUM_TABLE_UNITS(NUM_TABLE_UNITS),
-    .NUM_IRQ(NUM_IRQ)
+      .NUM_WINDOWS(NUM_WINDOWS),
+      .NUM_TABLE_UNITS(NUM_TABLE_UNITS),
+      .NUM_IRQ(NUM_IRQ)
   ) u_regs (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .apb_psel(apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pwrite(apb_pwrite),
-    .apb_paddr(apb_paddr),
-    .apb_pwdata(apb_pwdata),
-    .apb_pstrb(apb_pstrb),
-    .apb_pprot(apb_pprot),
-    .apb_prdata(apb_prdata),
-    .apb_pready(apb_pready),
-    .apb_pslverr(apb_pslverr),
-    .windows(csr_windows),
-    .table_units(table_units),
-    .irq_sources(irq_sources),
-    .irq(irq)
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .windows(csr_windows),
+      .table_units(table_units),
+      .irq_sources(irq_sources),
+      .irq(irq)
   );
 
   // Time base
   kgw_time_base u_time_base (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .init_done(init_time_base),
-    .csr(csr_windows[WINDOW_TIME_BASE]),
-    .time_bus(time_bus),
-    .time_ns(time_ns),
-    .pulse_out(pulse_out)
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_time_base),
+      .csr(csr_windows[WINDOW_TIME_BASE]),
+      .time_bus(time_bus),
+      .time_ns(time_ns),
+      .pulse_out(pulse_out)
   );
 
   // CAN ingress
   kgw_can_ingress u_can_ingress (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .init_done(init_can_ingress),
-    .csr(csr_windows[WINDOW_CAN_INGRESS]),
-    .tables(table_units[TABLE_CAN_INGRESS]),
-    .stat(reporters[REPORTER_CAN_INGRESS]),
-    .time_bus(time_bus),
-    .fabric(sources[SRC_CAN_INGRESS]),
-    .buffer(buf_clients[CLIENT_CAN_INGRESS]),
-    .can_rx_valid(can_rx_valid),
-    .can_rx_ready(can_rx_ready),
-    .can_rx_first(can_rx_first),
-    .can_rx_last(can_rx_last),
-    .can_rx_data(can_rx_data),
-    .can_rx_id(can_rx_id),
-    .can_rx_ide(can_rx_ide),
-    .can_rx_fdf(can_rx_fdf),
-    .can_rx_brs(can_rx_brs),
-    .can_rx_esi(can_rx_esi),
-    .can_rx_dlc(can_rx_dlc),
-    .can_rx_timestamp(can_rx_timestamp)
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_can_ingress),
+      .csr(csr_windows[WINDOW_CAN_INGRESS]),
+      .tables(table_units[TABLE_CAN_INGRESS]),
+      .stat(reporters[REPORTER_CAN_INGRESS]),
+      .time_bus(time_bus),
+      .fabric(sources[SRC_CAN_INGRESS]),
+      .buffer(buf_clients[CLIENT_CAN_INGRESS]),
+      .can_rx_valid(can_rx_valid),
+      .can_rx_ready(can_rx_ready),
+      .can_rx_first(can_rx_first),
+      .can_rx_last(can_rx_last),
+      .can_rx_data(can_rx_data),
+      .can_rx_id(can_rx_id),
+      .can_rx_ide(can_rx_ide),
+      .can_rx_fdf(can_rx_fdf),
+      .can_rx_brs(can_rx_brs),
+      .can_rx_esi(can_rx_esi),
+      .can_rx_dlc(can_rx_dlc),
+      .can_rx_timestamp(can_rx_timestamp)
   );
 
   // Buffer manager
   kgw_buf_mgr #(
-    .NUM_CLIENTS(NUM_BUF_CLIENTS)
+      .NUM_CLIENTS(NUM_BUF_CLIENTS)
   ) u_buf_mgr (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .init_done(init_buf_mgr),
-    .csr(csr_windows[WINDOW_BUF_MGR]),
-    .tables(table_units[TABLE_BUF_MGR]),
-    .clients(buf_clients)
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_buf_mgr),
+      .csr(csr_windows[WINDOW_BUF_MGR]),
+      .tables(table_units[TABLE_BUF_MGR]),
+      .clients(buf_clients)
   );
 
   // Cell fabric
   kgw_cell_fabric u_cell_fabric (
-    .clk(clk),
-    .rst_n(rst_n),
-    .sources(sources),
-    .sinks(sinks)
+      .clk(clk),
+      .rst_n(rst_n),
+      .sources(sources),
+      .sinks(sinks)
   );
 
   // Packer
   kgw_packer u_packer (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .init_done(init_packer),
-    .csr(csr_windows[WINDOW_PACKER]),
-    .tables(table_units[TABLE_PACKER]),
-    .stat(reporters[REPORTER_PACKER]),
-    .time_bus(time_bus),
-    .fabric_in(sinks[SINK_PACKER]),
-    .fabric_out(sources[SRC_PACKER]),
-    .buffer(buf_clients[CLIENT_PACKER]),
-    .cycle(cycle),
-    .frer(frer_generate)
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_packer),
+      .csr(csr_windows[WINDOW_PACKER]),
+      .tables(table_units[TABLE_PACKER]),
+      .stat(reporters[REPORTER_PACKER]),
+      .time_bus(time_bus),
+      .fabric_in(sinks[SINK_PACKER]),
+      .fabric_out(sources[SRC_PACKER]),
+      .buffer(buf_clients[CLIENT_PACKER]),
+      .cycle(cycle),
+      .frer(frer_generate)
   );
 
   // FRER
   kgw_frer u_frer (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .init_done(init_frer),
-    .csr(csr_windows[WINDOW_FRER]),
-    .tables(table_units[TABLE_FRER]),
-    .stat(reporters[REPORTER_FRER]),
-    .time_bus(time_bus),
-    .generate_port(frer_generate),
-    .contexts(frer_contexts),
-    .timeout_reset(frer_timeout_reset)
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_frer),
+      .csr(csr_windows[WINDOW_FRER]),
+      .tables(table_units[TABLE_FRER]),
+      .stat(reporters[REPORTER_FRER]),
+      .time_bus(time_bus),
+      .generate_port(frer_generate),
+      .contexts(frer_contexts),
+      .timeout_reset(frer_timeout_reset)
   );
 
   // Egress schedulers
@@ -427,151 +429,151 @@ module kgw_top
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress
     kgw_egress_sched #(
-      .PORT(port)
+        .PORT(port)
     ) u_egress_sched (
-      .clk(clk),
-      .rst_n(rst_n),
-      .operational(operational),
-      .init_done(init_egress[port]),
-      .csr(csr_windows[WINDOW_EGRESS_SCHED_A + port]),
-      .tables(table_units[TABLE_EGRESS_SCHED_A + port]),
-      .stat(reporters[REPORTER_EGRESS_SCHED_A + port]),
-      .time_bus(time_bus),
-      .fabric_in(sinks[SINK_ETH_EGRESS_A + port]),
-      .buffer(buf_clients[CLIENT_EGRESS_SCHED_A + port]),
-      .cycle(cycle[port]),
-      .tx_express_tdata(eth_tx_express_tdata[port]),
-      .tx_express_tkeep(eth_tx_express_tkeep[port]),
-      .tx_express_tlast(eth_tx_express_tlast[port]),
-      .tx_express_tvalid(eth_tx_express_tvalid[port]),
-      .tx_express_tready(eth_tx_express_tready[port]),
-      .tx_preempt_tdata(eth_tx_preempt_tdata[port]),
-      .tx_preempt_tkeep(eth_tx_preempt_tkeep[port]),
-      .tx_preempt_tlast(eth_tx_preempt_tlast[port]),
-      .tx_preempt_tvalid(eth_tx_preempt_tvalid[port]),
-      .tx_preempt_tready(eth_tx_preempt_tready[port]),
-      .hold_request(eth_hold_request[port]),
-      .gate_state(gate_state[port]),
-      .timestamp_valid(timestamp_valid[port]),
-      .timestamp_tag(timestamp_tag[port])
+        .clk(clk),
+        .rst_n(rst_n),
+        .operational(operational),
+        .init_done(init_egress[port]),
+        .csr(csr_windows[WINDOW_EGRESS_SCHED_A+port]),
+        .tables(table_units[TABLE_EGRESS_SCHED_A+port]),
+        .stat(reporters[REPORTER_EGRESS_SCHED_A+port]),
+        .time_bus(time_bus),
+        .fabric_in(sinks[SINK_ETH_EGRESS_A+port]),
+        .buffer(buf_clients[CLIENT_EGRESS_SCHED_A+port]),
+        .cycle(cycle[port]),
+        .tx_express_tdata(eth_tx_express_tdata[port]),
+        .tx_express_tkeep(eth_tx_express_tkeep[port]),
+        .tx_express_tlast(eth_tx_express_tlast[port]),
+        .tx_express_tvalid(eth_tx_express_tvalid[port]),
+        .tx_express_tready(eth_tx_express_tready[port]),
+        .tx_preempt_tdata(eth_tx_preempt_tdata[port]),
+        .tx_preempt_tkeep(eth_tx_preempt_tkeep[port]),
+        .tx_preempt_tlast(eth_tx_preempt_tlast[port]),
+        .tx_preempt_tvalid(eth_tx_preempt_tvalid[port]),
+        .tx_preempt_tready(eth_tx_preempt_tready[port]),
+        .hold_request(eth_hold_request[port]),
+        .gate_state(gate_state[port]),
+        .timestamp_valid(timestamp_valid[port]),
+        .timestamp_tag(timestamp_tag[port])
     );
   end
 
   // Ethernet ingress
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_eth_ingress
     kgw_eth_ingress #(
-      .PORT(port)
+        .PORT(port)
     ) u_eth_ingress (
-      .clk(clk),
-      .rst_n(rst_n),
-      .operational(operational),
-      .init_done(init_eth_ingress[port]),
-      .csr(csr_windows[WINDOW_ETH_INGRESS_A + port]),
-      .tables(table_units[TABLE_ETH_INGRESS_A + port]),
-      .stat(reporters[REPORTER_ETH_INGRESS_A + port]),
-      .time_bus(time_bus),
-      .fabric(sources[SRC_ETH_INGRESS_A + port]),
-      .buffer(buf_clients[CLIENT_ETH_INGRESS_A + port]),
-      .frer_express(frer_contexts[2 * port]),
-      .frer_preempt(frer_contexts[2 * port + 1]),
-      .gate_state(gate_state[port]),
-      .rx_express_tdata(eth_rx_express_tdata[port]),
-      .rx_express_tkeep(eth_rx_express_tkeep[port]),
-      .rx_express_tlast(eth_rx_express_tlast[port]),
-      .rx_express_tuser(eth_rx_express_tuser[port]),
-      .rx_express_tvalid(eth_rx_express_tvalid[port]),
-      .rx_express_tready(eth_rx_express_tready[port]),
-      .rx_preempt_tdata(eth_rx_preempt_tdata[port]),
-      .rx_preempt_tkeep(eth_rx_preempt_tkeep[port]),
-      .rx_preempt_tlast(eth_rx_preempt_tlast[port]),
-      .rx_preempt_tuser(eth_rx_preempt_tuser[port]),
-      .rx_preempt_tvalid(eth_rx_preempt_tvalid[port]),
-      .rx_preempt_tready(eth_rx_preempt_tready[port])
+        .clk(clk),
+        .rst_n(rst_n),
+        .operational(operational),
+        .init_done(init_eth_ingress[port]),
+        .csr(csr_windows[WINDOW_ETH_INGRESS_A+port]),
+        .tables(table_units[TABLE_ETH_INGRESS_A+port]),
+        .stat(reporters[REPORTER_ETH_INGRESS_A+port]),
+        .time_bus(time_bus),
+        .fabric(sources[SRC_ETH_INGRESS_A+port]),
+        .buffer(buf_clients[CLIENT_ETH_INGRESS_A+port]),
+        .frer_express(frer_contexts[2*port]),
+        .frer_preempt(frer_contexts[2*port+1]),
+        .gate_state(gate_state[port]),
+        .rx_express_tdata(eth_rx_express_tdata[port]),
+        .rx_express_tkeep(eth_rx_express_tkeep[port]),
+        .rx_express_tlast(eth_rx_express_tlast[port]),
+        .rx_express_tuser(eth_rx_express_tuser[port]),
+        .rx_express_tvalid(eth_rx_express_tvalid[port]),
+        .rx_express_tready(eth_rx_express_tready[port]),
+        .rx_preempt_tdata(eth_rx_preempt_tdata[port]),
+        .rx_preempt_tkeep(eth_rx_preempt_tkeep[port]),
+        .rx_preempt_tlast(eth_rx_preempt_tlast[port]),
+        .rx_preempt_tuser(eth_rx_preempt_tuser[port]),
+        .rx_preempt_tvalid(eth_rx_preempt_tvalid[port]),
+        .rx_preempt_tready(eth_rx_preempt_tready[port])
     );
   end
 
   // Unpacker
   kgw_unpacker u_unpacker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .init_done(init_unpacker),
-    .csr(csr_windows[WINDOW_UNPACKER]),
-    .tables(table_units[TABLE_UNPACKER]),
-    .stat(reporters[REPORTER_UNPACKER]),
-    .time_bus(time_bus),
-    .fabric_in(sinks[SINK_UNPACKER]),
-    .fabric_out(sources[SRC_UNPACKER]),
-    .buffer(buf_clients[CLIENT_UNPACKER])
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_unpacker),
+      .csr(csr_windows[WINDOW_UNPACKER]),
+      .tables(table_units[TABLE_UNPACKER]),
+      .stat(reporters[REPORTER_UNPACKER]),
+      .time_bus(time_bus),
+      .fabric_in(sinks[SINK_UNPACKER]),
+      .fabric_out(sources[SRC_UNPACKER]),
+      .buffer(buf_clients[CLIENT_UNPACKER])
   );
 
   // CAN egress
   kgw_can_egress u_can_egress (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .init_done(init_can_egress),
-    .csr(csr_windows[WINDOW_CAN_EGRESS]),
-    .stat(reporters[REPORTER_CAN_EGRESS]),
-    .time_bus(time_bus),
-    .fabric_in(sinks[SINK_CAN_EGRESS]),
-    .buffer(buf_clients[CLIENT_CAN_EGRESS]),
-    .can_tx_valid(can_tx_valid),
-    .can_tx_ready(can_tx_ready),
-    .can_tx_first(can_tx_first),
-    .can_tx_last(can_tx_last),
-    .can_tx_data(can_tx_data),
-    .can_tx_id(can_tx_id),
-    .can_tx_ide(can_tx_ide),
-    .can_tx_fdf(can_tx_fdf),
-    .can_tx_brs(can_tx_brs),
-    .can_tx_esi(can_tx_esi),
-    .can_tx_dlc(can_tx_dlc),
-    .can_tx_tag(can_tx_tag),
-    .can_tx_status_valid(can_tx_status_valid),
-    .can_tx_status_tag(can_tx_status_tag),
-    .can_tx_status_done(can_tx_status_done),
-    .can_tx_abort_request(can_tx_abort_request)
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_can_egress),
+      .csr(csr_windows[WINDOW_CAN_EGRESS]),
+      .stat(reporters[REPORTER_CAN_EGRESS]),
+      .time_bus(time_bus),
+      .fabric_in(sinks[SINK_CAN_EGRESS]),
+      .buffer(buf_clients[CLIENT_CAN_EGRESS]),
+      .can_tx_valid(can_tx_valid),
+      .can_tx_ready(can_tx_ready),
+      .can_tx_first(can_tx_first),
+      .can_tx_last(can_tx_last),
+      .can_tx_data(can_tx_data),
+      .can_tx_id(can_tx_id),
+      .can_tx_ide(can_tx_ide),
+      .can_tx_fdf(can_tx_fdf),
+      .can_tx_brs(can_tx_brs),
+      .can_tx_esi(can_tx_esi),
+      .can_tx_dlc(can_tx_dlc),
+      .can_tx_tag(can_tx_tag),
+      .can_tx_status_valid(can_tx_status_valid),
+      .can_tx_status_tag(can_tx_status_tag),
+      .can_tx_status_done(can_tx_status_done),
+      .can_tx_abort_request(can_tx_abort_request)
   );
 
   // Statistics
   kgw_stats #(
-    .NUM_REPORTERS(NUM_REPORTERS)
+      .NUM_REPORTERS(NUM_REPORTERS)
   ) u_stats (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .init_done(init_stats),
-    .csr(csr_windows[WINDOW_STATS]),
-    .reporters(reporters)
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_stats),
+      .csr(csr_windows[WINDOW_STATS]),
+      .reporters(reporters)
   );
 
   // Host port
   kgw_host_port u_host_port (
-    .clk(clk),
-    .rst_n(rst_n),
-    .operational(operational),
-    .init_done(init_host_port),
-    .csr(csr_windows[WINDOW_HOST_PORT]),
-    .stat(reporters[REPORTER_HOST_PORT]),
-    .time_bus(time_bus),
-    .fabric_out(sources[SRC_HOST_INGRESS]),
-    .fabric_in(sinks[SINK_HOST_EGRESS]),
-    .ingress_buffer(buf_clients[CLIENT_HOST_INGRESS]),
-    .egress_buffer(buf_clients[CLIENT_HOST_EGRESS]),
-    .timestamp_valid(timestamp_valid),
-    .timestamp_tag(timestamp_tag),
-    .report_lost(report_lost),
-    .host_in_tdata(host_in_tdata),
-    .host_in_tkeep(host_in_tkeep),
-    .host_in_tlast(host_in_tlast),
-    .host_in_tvalid(host_in_tvalid),
-    .host_in_tready(host_in_tready),
-    .host_out_tdata(host_out_tdata),
-    .host_out_tkeep(host_out_tkeep),
-    .host_out_tlast(host_out_tlast),
-    .host_out_tvalid(host_out_tvalid),
-    .host_out_tready(host_out_tready)
+      .clk(clk),
+      .rst_n(rst_n),
+      .operational(operational),
+      .init_done(init_host_port),
+      .csr(csr_windows[WINDOW_HOST_PORT]),
+      .stat(reporters[REPORTER_HOST_PORT]),
+      .time_bus(time_bus),
+      .fabric_out(sources[SRC_HOST_INGRESS]),
+      .fabric_in(sinks[SINK_HOST_EGRESS]),
+      .ingress_buffer(buf_clients[CLIENT_HOST_INGRESS]),
+      .egress_buffer(buf_clients[CLIENT_HOST_EGRESS]),
+      .timestamp_valid(timestamp_valid),
+      .timestamp_tag(timestamp_tag),
+      .report_lost(report_lost),
+      .host_in_tdata(host_in_tdata),
+      .host_in_tkeep(host_in_tkeep),
+      .host_in_tlast(host_in_tlast),
+      .host_in_tvalid(host_in_tvalid),
+      .host_in_tready(host_in_tready),
+      .host_out_tdata(host_out_tdata),
+      .host_out_tkeep(host_out_tkeep),
+      .host_out_tlast(host_out_tlast),
+      .host_out_tvalid(host_out_tvalid),
+      .host_out_tready(host_out_tready)
   );
 
   // Answer absent windows with an error
@@ -587,7 +589,7 @@ module kgw_top
         end
       end
 
-      assign csr_windows[window].req_ready = !answer;
+      assign csr_windows[window].req_ready  = !answer;
       assign csr_windows[window].resp_valid = answer;
       assign csr_windows[window].resp_error = 1'b1;
       assign csr_windows[window].resp_rdata = '0;
@@ -645,7 +647,7 @@ module kgw_top
   for (genvar index = 0; index < NUM_SOURCES; index++) begin : g_source_absent
     if (SOURCE_ABSENT[index]) begin : g_absent
       assign sources[index].valid = '0;
-      assign sources[index].flit = '0;
+      assign sources[index].flit  = '0;
     end
   end
 
