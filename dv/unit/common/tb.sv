@@ -22,24 +22,12 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  task automatic fail(input string message);
-    errors++;
-    if (errors <= 20) begin
-      $display("ERROR: %s", message);
-    end
-  endtask
+  `include "unit_checks.svh"
 
   task automatic step();
     @(posedge clk);
     #1;
   endtask
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("ERROR: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1, "watchdog");
-  end
 
   // FIFOs
 

@@ -10,5 +10,6 @@ rtl/if/kgw_frer_rec_if.sv
 -f rtl/kgw_macros_sim.f
 -f rtl/eth_ingress/eth_ingress.f
 -f rtl/eth_ingress/eth_ingress_chk.f
++incdir+dv/unit/common
 +incdir+dv/unit/eth_ingress
 dv/unit/eth_ingress/tb_eth_ingress.sv

@@ -112,19 +112,7 @@ module tb;
   // The unit is alone here, so its own sweep ends init
   assign operational = init_done && rst_n;
 
-  task automatic fail(input string message);
-    errors++;
-    if (errors <= 30) begin
-      $display("ERROR: %s", message);
-    end
-  endtask
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("ERROR: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1, "watchdog");
-  end
+  `include "unit_checks.svh"
 
   // Time views, 3 ns per clock
   always_ff @(posedge clk) begin

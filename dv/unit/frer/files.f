@@ -9,5 +9,6 @@ rtl/if/kgw_frer_rec_if.sv
 -f rtl/kgw_macros_sim.f
 -f rtl/frer/frer.f
 -f rtl/frer/frer_chk.f
++incdir+dv/unit/common
 +incdir+dv/unit/frer
 dv/unit/frer/tb_frer.sv

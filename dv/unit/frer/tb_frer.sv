@@ -114,19 +114,7 @@ module tb;
   assign generate_port.req_valid = 1'b0;
   assign generate_port.req_stream = '0;
 
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= 30) begin
-      $display("ERROR: %s", message);
-    end
-  endfunction
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("ERROR: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1, "watchdog");
-  end
+  `include "unit_checks.svh"
 
   // Advance the time
   always @(posedge clk) begin

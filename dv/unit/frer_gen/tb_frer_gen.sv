@@ -33,20 +33,7 @@ module tb;
   // Go operational at this unit's own init_done, as the top would with it alone
   assign operational = init_done;
 
-  // Count an error and print the first 20
-  task automatic fail(input string message);
-    errors++;
-    if (errors <= 20) begin
-      $display("ERROR: %s", message);
-    end
-  endtask
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("ERROR: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1, "watchdog");
-  end
+  `include "unit_checks.svh"
 
   // Check responses against the counter model
   always @(posedge clk) begin
