@@ -45,7 +45,7 @@ module kgw_fifo #(
     end
   end
 
-  // Pointers, count and handshake flags
+  // Update the pointers, count and handshake flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_ptr <= '0;
@@ -66,7 +66,7 @@ module kgw_fifo #(
     end
   end
 
-  // Storage
+  // Write the storage
   always_ff @(posedge clk) begin
     if (push) begin
       storage[write_ptr] <= in_data;

@@ -56,13 +56,13 @@ module kgw_ram_1r1w #(
     best_count = 0;
     for (int kind = 0; kind < NUM_KINDS; kind++) begin
       int rows;
-      int cols;
+      int columns;
       int count;
       int cost;
-      rows  = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
-      cols  = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
-      count = rows * cols;
-      cost  = count * (kind_area(kind) + MACRO_OVERHEAD);
+      rows = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
+      columns = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
+      count = rows * columns;
+      cost = count * (kind_area(kind) + MACRO_OVERHEAD);
       if (kind == 0 || cost < best_cost || (cost == best_cost && count < best_count)) begin
         best = kind;
         best_cost = cost;

@@ -30,7 +30,7 @@ package kgw_pkg;
   localparam int unsigned BANK_W = 3;
   localparam int unsigned CELL_COUNT_W = 12;
 
-  // Accounts: 256 streams, then eight system accounts
+  // Accounts of 256 streams, then eight system accounts
   localparam int unsigned NUM_ACCOUNTS = 264;
   localparam int unsigned ACCOUNT_W = 9;
   localparam logic [ACCOUNT_W-1:0] ACCOUNT_HOST_TO_PORT = 9'd256;
@@ -158,7 +158,7 @@ package kgw_pkg;
   localparam int unsigned DESC_W = 96;
   typedef logic [DESC_W-1:0] desc_t;
 
-  // Packer sink: one CAN record from CAN ingress
+  // Packer sink, one CAN record from CAN ingress
   typedef struct packed {
     logic [13:0]             reserved;
     stream_t                 stream;
@@ -168,7 +168,7 @@ package kgw_pkg;
     time_t                   intake_age;
   } desc_packer_t;
 
-  // CAN egress sink: one CAN record for one channel
+  // CAN egress sink, one CAN record for one channel
   typedef struct packed {
     logic [7:0]              reserved;
     logic                    local_forward;
@@ -179,7 +179,7 @@ package kgw_pkg;
     time_t                   launch_time;
   } desc_can_egress_t;
 
-  // Unpacker sink: one received container
+  // Unpacker sink, one received container
   typedef struct packed {
     logic [26:0]            reserved;
     logic                   port;
@@ -189,7 +189,7 @@ package kgw_pkg;
     time_t                  rx_time;
   } desc_unpacker_t;
 
-  // Ethernet egress sink: one frame for one port
+  // Ethernet egress sink, one frame for one port
   typedef struct packed {
     logic [16:0]            reserved;
     logic                   from_host;
@@ -202,7 +202,7 @@ package kgw_pkg;
     time_t                  container_time;
   } desc_eth_egress_t;
 
-  // Host egress sink: one frame for the host
+  // Host egress sink, one frame for the host
   typedef struct packed {
     logic [3:0]             reserved;
     logic                   rx_context;
@@ -212,7 +212,8 @@ package kgw_pkg;
     logic [NANOS_W-1:0]     rx_nanos;
   } desc_host_egress_t;
 
-  // Flit: endpoint is the sink on a source port and the source on a sink port
+  // Flit
+  // The endpoint field names the sink on a source port and the source on a sink port.
   typedef struct packed {
     logic [ENDPOINT_W-1:0] endpoint;
     logic                  head;
@@ -221,7 +222,7 @@ package kgw_pkg;
     desc_t                 desc;
   } flit_t;
 
-  // Cell bytes: byte k of a frame or record sits at bits [8k+7:8k]
+  // Cell bytes, byte k of a frame or record at bits [8k+7:8k]
   function automatic logic [31:0] swap32(input logic [31:0] value);
     return {value[7:0], value[15:8], value[23:16], value[31:24]};
   endfunction
@@ -262,7 +263,7 @@ package kgw_pkg;
 
   localparam int unsigned STAT_COUNTER_W = 6;
 
-  // Counters of each set: drop reasons take 0 to 31, events follow
+  // Counters of each set, drop reasons from 0 to 31 and events after them
   typedef enum logic [STAT_COUNTER_W-1:0] {
     STAT_FRAMES_IN         = 6'd32,
     STAT_FRAMES_OUT        = 6'd33,
