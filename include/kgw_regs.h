@@ -160,6 +160,11 @@
 #define KGW_STAT_SET_CHANNEL         1u
 #define KGW_STAT_SET_PORT            2u
 
+/* Counter ids that the stream set keeps; a read of another id there is refused */
+#define KGW_STAT_STREAM_KEEPS(counter) \
+  ((((counter) >= 3u) && ((counter) <= 7u)) || (((counter) >= 9u) && ((counter) <= 19u)) || \
+   ((counter) == 22u) || (((counter) >= 32u) && ((counter) <= 47u)))
+
 /* Drop reasons, each the id of its counter */
 #define KGW_DROP_NONE                0u
 #define KGW_DROP_NO_RULE             1u

@@ -20,13 +20,14 @@ module kgw_stats
 
   // Counter RAM: two 32-bit counters per word, four banks swept in parallel
   localparam int unsigned NUM_COUNTER_BANKS = 4;
-  localparam int unsigned BANK_DEPTH = 1088;
+  localparam int unsigned BANK_DEPTH = 1120;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned COUNTER_ADDR_W = 14;
   localparam int unsigned WORD_ADDR_W = COUNTER_ADDR_W - 1;
   localparam int unsigned WORD_W = 64;
   localparam logic [COUNTER_ADDR_W-1:0] CHANNEL_BASE = 14'd8192;
   localparam logic [COUNTER_ADDR_W-1:0] PORT_BASE = 14'd8576;
+  localparam logic [COUNTER_ADDR_W-1:0] LAUNCH_RANGE_BASE = 14'd8704;
   localparam logic [BANK_ADDR_W-1:0] SWEEP_LAST = BANK_ADDR_W'(BANK_DEPTH - 1);
 
   // Register map, word offsets
@@ -59,7 +60,12 @@ module kgw_stats
       slot_valid = 1'b0;
     end
     unique case (selection.set)
-      STAT_SET_STREAM: return {slot_valid, 1'b0, selection.index, slot};
+      STAT_SET_STREAM: begin
+        if (selection.counter == STAT_COUNTER_W'(DROP_LAUNCH_RANGE)) begin
+          return {1'b1, LAUNCH_RANGE_BASE + {6'd0, selection.index}};
+        end
+        return {slot_valid, 1'b0, selection.index, slot};
+      end
       STAT_SET_CHANNEL:
       return {
         selection.index < STREAM_W'(NUM_CAN),

@@ -11,6 +11,7 @@ module tb;
   localparam int REG_COUNTER_READ = 'h001;
   localparam int REG_COUNTER_READ_CLEAR = 'h002;
   localparam int REG_UNMAPPED_EVENTS = 'h003;
+  localparam int SWEEP_CLOCKS = 1121;
 
   localparam int MODE_IDLE = 0;
   localparam int MODE_RANDOM = 1;
@@ -79,6 +80,7 @@ module tb;
         if (id >= 32 && id <= 47) return index * 32 + (id - 32);
         if (id >= 3 && id <= 7) return index * 32 + 16 + (id - 3);
         if (id >= 9 && id <= 19) return index * 32 + 21 + (id - 9);
+        if (id == 22) return 8704 + index;
         return -1;
       end
       STAT_SET_CHANNEL: return (index < 6) ? 8192 + index * 64 + id : -1;
@@ -254,8 +256,8 @@ module tb;
       int kind;
       kind = rand_range(0, 9);
       if (kind < 5) begin
-        int ids[$] = '{3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 32, 33, 34, 35, 36, 37, 38,
-                       39, 40, 41, 42, 43, 44, 45, 46, 47};
+        int ids[$] = '{3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 22, 32, 33, 34, 35, 36, 37,
+                       38, 39, 40, 41, 42, 43, 44, 45, 46, 47};
         event_pool.push_back(make_event(STAT_SET_STREAM, rand_range(0, 3) == 0 ? 255 : rand_range(0, 7),
                                         ids[rand_range(0, ids.size() - 1)]));
       end else if (kind < 8) begin
@@ -276,6 +278,8 @@ module tb;
     if (with_unmapped) begin
       event_pool.push_back(make_event(STAT_SET_STREAM, 4, 1));
       event_pool.push_back(make_event(STAT_SET_STREAM, 4, 8));
+      event_pool.push_back(make_event(STAT_SET_STREAM, 4, 21));
+      event_pool.push_back(make_event(STAT_SET_STREAM, 4, 23));
       event_pool.push_back(make_event(STAT_SET_STREAM, 4, 63));
       event_pool.push_back(make_event(STAT_SET_CHANNEL, 6, 3));
       event_pool.push_back(make_event(STAT_SET_PORT, 2, 3));
@@ -473,6 +477,12 @@ module tb;
     select_counter(make_event(STAT_SET_STREAM, 0, 2));
     csr_access(1'b0, REG_COUNTER_READ_CLEAR, '0);
     if (!last_error) fail("read of stream drop reason 2 not refused");
+    select_counter(make_event(STAT_SET_STREAM, 0, 21));
+    csr_access(1'b0, REG_COUNTER_READ, '0);
+    if (!last_error) fail("read of stream drop reason 21 not refused");
+    select_counter(make_event(STAT_SET_STREAM, 255, 23));
+    csr_access(1'b0, REG_COUNTER_READ, '0);
+    if (!last_error) fail("read of stream drop reason 23 not refused");
     select_counter(make_event(3, 0, 0));
     csr_access(1'b0, REG_COUNTER_READ, '0);
     if (!last_error) fail("read of set 3 not refused");
@@ -547,6 +557,75 @@ module tb;
     check_all_counters(1'b1);
   endtask
 
+  task automatic test_launch_range();
+    stat_event_t low;
+    stat_event_t high;
+    int clocks;
+    logic [31:0] value;
+    $display("launch_range: every stream's launch-range counter beside its neighbours");
+    build_pool(0, 1'b0);
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      event_pool.push_back(make_event(STAT_SET_STREAM, stream, DROP_LAUNCH_RANGE));
+    end
+    for (int stream = 0; stream < NUM_STREAMS; stream += 17) begin
+      event_pool.push_back(make_event(STAT_SET_STREAM, stream, DROP_OVERSIZE));
+      event_pool.push_back(make_event(STAT_SET_STREAM, stream, STAT_FRAMES_IN));
+      event_pool.push_back(make_event(STAT_SET_STREAM, stream, DROP_LATE));
+      event_pool.push_back(make_event(STAT_SET_STREAM, stream, 23));
+    end
+    event_pool.push_back(make_event(STAT_SET_PORT, 1, 63));
+    event_pool.push_back(make_event(STAT_SET_PORT, 0, DROP_LAUNCH_RANGE));
+    event_pool.push_back(make_event(STAT_SET_PORT, 1, DROP_LAUNCH_RANGE));
+    event_pool.push_back(make_event(STAT_SET_CHANNEL, 5, DROP_LAUNCH_RANGE));
+    for (int r = 0; r < NUM_REPORTERS; r++) begin
+      reporter_mode[r] = MODE_RANDOM;
+      reporter_percent[r] = rand_range(40, 100);
+    end
+    wait_cycles(20000);
+    stop_reporters();
+    check_all_counters(1'b1);
+    csr_access(1'b0, REG_UNMAPPED_EVENTS, '0);
+    if (last_rdata != 32'(model_unmapped)) fail($sformatf("UNMAPPED_EVENTS %0d, expected %0d", last_rdata, model_unmapped));
+    $display("launch_range: %0d events named no counter", model_unmapped);
+
+    $display("launch_range: the last two counters of the RAM saturate");
+    low  = make_event(STAT_SET_STREAM, 254, DROP_LAUNCH_RANGE);
+    high = make_event(STAT_SET_STREAM, 255, DROP_LAUNCH_RANGE);
+    build_pool(0, 1'b0);
+    event_pool.push_back(low);
+    event_pool.push_back(high);
+    event_pool.push_back(make_event(STAT_SET_PORT, 1, 63));
+    preload(low, 32'hFFFF_FFF8, 32'hFFFF_FFFC);
+    reporter_mode[0] = MODE_FIXED;
+    reporter_fixed[0] = low;
+    reporter_mode[1] = MODE_FIXED;
+    reporter_fixed[1] = high;
+    reporter_mode[2] = MODE_FIXED;
+    reporter_fixed[2] = make_event(STAT_SET_PORT, 1, 63);
+    wait_cycles(100);
+    stop_reporters();
+    check_all_counters(1'b0);
+    read_counter(high, 1'b0, value);
+    if (value != 32'hFFFF_FFFF) fail($sformatf("stream 255 launch-range counter %08h did not saturate", value));
+
+    $display("launch_range: the init sweep clears the last word");
+    rst_n <= 1'b0;
+    wait_cycles(4);
+    model_count.delete();
+    accepted_for_key.delete();
+    model_unmapped = 0;
+    rst_n <= 1'b1;
+    clocks = 0;
+    do begin
+      @(posedge clk);
+      clocks++;
+    end while (!init_done);
+    $display("launch_range: init took %0d clocks", clocks);
+    if (clocks != SWEEP_CLOCKS) fail($sformatf("init sweep took %0d clocks, expected %0d", clocks, SWEEP_CLOCKS));
+    while (!operational) @(posedge clk);
+    check_all_counters(1'b0);
+  endtask
+
   task automatic test_random();
     logic [31:0] value;
     $display("random: traffic with register reads and clears in flight");
@@ -605,6 +684,7 @@ module tb;
       "saturation": test_saturation();
       "unmapped": test_unmapped();
       "reset_mid": test_reset_mid();
+      "launch_range": test_launch_range();
       "random": test_random();
       default: $fatal(1, "ERROR unknown test %s", test_name);
     endcase
