@@ -58,7 +58,18 @@ module kgw_packer_chk
   input logic           data_push,
   input logic           data_room,
   input logic [NUM_PORTS-1:0] list_push,
-  input logic [NUM_PORTS-1:0] list_room
+  input logic [NUM_PORTS-1:0] list_room,
+
+  // Cell writer steps around its unreset data registers
+  input stream_state_e  build_state,
+  input logic           container_start,
+  input logic           emit,
+  input logic           cell_end,
+  input logic [CELL_WORD_W-1:0] cell_word,
+  input logic           staging_busy,
+  input logic           cell0_copy,
+  input logic           response_copy,
+  input logic [NUM_PORTS-1:0] have_cell0
 );
 
   logic [NUM_CELLS-1:0] queued;
@@ -69,6 +80,18 @@ module kgw_packer_chk
   logic [NUM_CELLS-1:0] owned;
   logic                 out_in_packet;
   logic [CELL_INDEX_W:0] out_flits;
+
+  // Writes and reads of the cell writer's unreset registers
+  logic                 staging_load;
+  logic                 staging_read;
+  logic [CELL_WORDS-1:0] words_read;
+  logic                 cell0_write;
+  logic                 cell0_read;
+  logic [CELL_WORDS-1:0] words_since_reset;
+  logic [CELL_WORDS-1:0] words_since_cell;
+  logic                 staging_since_reset;
+  logic [NUM_PORTS-1:0] cell0_since_reset;
+  logic [NUM_PORTS-1:0] cell0_since_start;
 
   default clocking @(posedge clk);
   endclocking
@@ -209,6 +232,64 @@ module kgw_packer_chk
   a_list_room: assert property ((list_push & ~list_room) == '0)
     else $error("send list overflow");
 
+  // Name the writes and reads of cell_words, staging and cell0_handle
+  // A full cell takes words 0 to 6 from cell_words and word 7 from the emit itself, and a flush
+  // takes the words below cell_word.
+  assign staging_load = (emit && cell_end) || (build_state == ST_FLUSH && !staging_busy);
+  assign staging_read = write_valid && build_state != ST_CELL0;
+  assign cell0_write = alloc_resp_valid && alloc_resp_ok && !have_cell0[response_copy];
+  assign cell0_read = write_valid && build_state == ST_CELL0;
+
+  always_comb begin
+    words_read = '0;
+    if (emit && cell_end) begin
+      words_read = {1'b0, {(CELL_WORDS - 1) {1'b1}}};
+    end else if (build_state == ST_FLUSH && !staging_busy) begin
+      words_read = (CELL_WORDS'(1) << cell_word) - 1'b1;
+    end
+  end
+
+  // Track what was written since reset, since the cell began and since the container began
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      words_since_reset <= '0;
+      words_since_cell <= '0;
+      staging_since_reset <= 1'b0;
+      cell0_since_reset <= '0;
+      cell0_since_start <= '0;
+    end else begin
+      if (emit) begin
+        words_since_reset[cell_word] <= 1'b1;
+      end
+      if (staging_load) begin
+        words_since_cell <= '0;
+        staging_since_reset <= 1'b1;
+      end else if (emit) begin
+        words_since_cell[cell_word] <= 1'b1;
+      end
+      if (cell0_write) begin
+        cell0_since_reset[response_copy] <= 1'b1;
+      end
+      if (container_start) begin
+        cell0_since_start <= '0;
+      end else if (cell0_write) begin
+        cell0_since_start[response_copy] <= 1'b1;
+      end
+    end
+  end
+
+  // Unreset data registers are written before they are read
+  a_cell_words_written: assert property ((words_read & ~words_since_reset) == '0)
+    else $error("cell word read before its first write since reset");
+  a_cell_words_current: assert property ((words_read & ~words_since_cell) == '0)
+    else $error("cell word read that the current cell did not write");
+  a_staging_written: assert property (staging_read |-> staging_since_reset)
+    else $error("staged cell written out before the first staging since reset");
+  a_cell0_handle_written: assert property (cell0_read |-> cell0_since_reset[cell0_copy])
+    else $error("header cell handle read before its first write since reset");
+  a_cell0_handle_current: assert property (cell0_read |-> cell0_since_start[cell0_copy])
+    else $error("header cell handle read that the current container did not write");
+
   // Enqueue and pop of one queue in adjacent clocks
   c_enqueue_pop_adjacent: cover property (@(posedge clk) disable iff (!rst_n)
     p1_valid && p2_valid && p1_queue == p2_queue
@@ -265,5 +346,14 @@ bind kgw_packer kgw_packer_chk u_packer_chk (
   .data_push(buffer.read_resp_valid),
   .data_room(u_build.u_cell_data.in_ready),
   .list_push(u_send.list_push),
-  .list_room({u_send.g_list[1].u_list.in_ready, u_send.g_list[0].u_list.in_ready})
+  .list_room({u_send.g_list[1].u_list.in_ready, u_send.g_list[0].u_list.in_ready}),
+  .build_state(u_build.state),
+  .container_start(u_build.container_start),
+  .emit(u_build.emit),
+  .cell_end(u_build.cell_end),
+  .cell_word(u_build.u_write.cell_word),
+  .staging_busy(u_build.staging_busy),
+  .cell0_copy(u_build.cell0_copy),
+  .response_copy(u_build.u_write.response_copy),
+  .have_cell0(u_build.u_write.have_cell0)
 );
