@@ -169,6 +169,15 @@ earliest list then enters the queue in its place. An entry that is due, or
 sits in the controller, is never given back, and an exchange never takes
 back the frame it just placed.
 
+An exchange changes the backlog count in neither of its two steps, because
+it moves frames that the channel already holds and the frames of queue and
+backlog together do not grow. The entry given back takes over the count of
+the head frame from the clock it is placed in its list, and the head frame
+is no longer counted when it enters the queue. The count therefore stays at
+or below ``BACKLOG_LIMIT`` in every clock of an exchange. Between the two
+steps the lists hold one frame more than the count, and the channel takes no
+operation other than the removal of an entry whose "done" status was taken.
+
 ID order holds among the 32 queued entries only. When more than 32 frames of
 one channel are due at once, the queue offers its lowest key each time the
 controller is free, and backlog frames enter the queue as entries free, in
@@ -314,9 +323,12 @@ it enables can offer a due frame from clock *k*\ +1.
 The reset value of ``BACKLOG_LIMIT`` lets a container of 123 records for one
 channel be held whole (32 in the queue, 91 in the backlog). A frame counts
 against the limit from the clock it joins the backlog until the clock it
-enters the queue, and an entry given back counts again. A new limit applies
-to frames that join in later clocks. Lowering it below the frames already in
-the backlog drops none of them. The limit bounds the cells that a channel
+enters the queue, and an exchange leaves the count unchanged (see "Refill and
+exchange"). A frame that arrives with the backlog at its limit is refused
+during an exchange as at any other time. A new limit applies to frames that
+join in later clocks. Lowering it below the frames already in the backlog
+drops none of them, and the count then does not rise until it is below the
+new limit. The limit bounds the cells that a channel
 whose bus is held (a babbling node that always wins arbitration) can keep,
 at three cells a frame.
 
@@ -370,17 +382,10 @@ Limits
   when the queue is full or the hash rule applied to it.
 * An exchange needs fewer than eight lists in use. With eight lists in use
   and a full queue, a due backlog frame waits until an entry frees.
-* An exchange also needs fewer than 255 backlog frames, because the entry
-  given back counts before the refill and ``CHANNEL_STATUS`` shows at most
-  255. With ``BACKLOG_LIMIT`` at 255, a full backlog and a full queue, a due
-  backlog frame waits until an entry frees.
-* An exchange is not held at a limit below 255. The entry given back counts
-  at once, so the backlog holds one frame more than ``BACKLOG_LIMIT`` until
-  the refill that follows is applied. The exchange moves a frame that the
-  channel already holds, so the frames and cells of queue and backlog
-  together do not grow. Three exchanges in a row at a limit of 3 took the
-  backlog to 4 frames and no further in ``giveback_limit``, and no bound is
-  proved.
+* An exchange also needs fewer than 255 backlog frames, because until its
+  refill is applied the lists hold one frame more than the count, and a
+  filter entry counts to at most 255. With ``BACKLOG_LIMIT`` at 255, a full
+  backlog and a full queue, a due backlog frame waits until an entry frees.
 * With many keys in the backlog most filter entries carry the mark, so a
   frame that arrives for an earlier launch than a large waiting container
   is often delayed to that container's launch time.
@@ -403,6 +408,8 @@ taken. It checks that each queue stays sorted by key with non-decreasing
 launch times among equal keys, that each channel's lists are packed, counted
 and sorted by launch time, that no header beat is offered while a frame sits
 in the controller, and that each accepted header beat carries the next tag.
+It also checks that the backlog count exceeds ``BACKLOG_LIMIT`` only after
+the limit was lowered below it, and never rises while it does.
 
 The unit testbench (``dv/unit/can_egress``) predicts every handover from its
 own model of this chapter. It checks payloads and cell frees against the
@@ -435,7 +442,7 @@ statistics count and ``LATE_COUNT``.
      - A limit of 3 reached before the exchange lead, three exchanges in a
        row with the status read in every other clock, the backlog never
        over its limit, and a frame arriving at the limit with the queue
-       full dropped (known issue)
+       full dropped
    * - ``backlog_same_id``
      - A frame of one ID arriving while the queue has room and an earlier
        frame of its ID waits in the backlog, with buffer reads held off so
