@@ -237,9 +237,9 @@ Proofs
        holds exactly the frames not yet left; a frame of a key is never
        offered or released while an earlier frame of its key with no later
        launch waits; a join is refused at the backlog limit and dropped if
-       the queue is full, every drop is such a refusal, and only a give-back
-       takes the backlog over its limit
-     - Bounded, depth 24
+       the queue is full, every drop is such a refusal, the backlog count
+       never exceeds the limit, and a give-back leaves it unchanged
+     - Bounded, depth 25
      - No failure
    * - ``can_egress.backlog_reach``
      - A frame that joined the backlog enters the queue again, a give-back
@@ -481,12 +481,13 @@ of ``event_queue_full``, by the frame being applied), done (in the clock of
 ``event_frame_out``, by the frame whose header beat was taken last) and
 left (when its release or drop is acknowledged). It counts the frames taken
 and not yet left and compares them with those the channel holds: the
-queued entries, the backlog count, the operations in flight other than a
-refill, and a release or drop still waiting. A frame counts as waiting
+queued entries, the backlog count, the head frame of an exchange whose
+give-back is applied and whose refill is not, the operations in flight
+other than a refill, and a release or drop still waiting. A frame counts as waiting
 until its done status or its drop. The order property compares arrival
 numbers and the launch times the frames arrived with.
 
-At depth 24 up to four frames arrive. The third frame joins the backlog in
+Up to four frames arrive within the depth. The third frame joins the backlog in
 step 13 at the earliest, its header and first link are read back from step
 15, and its refill, or a give-back, starts in step 19 and is applied in step
 23. The cover task reaches a frame that joined the backlog entering the queue
@@ -494,9 +495,13 @@ again in step 23, a give-back applied with the backlog at its limit in step
 23, and a drop at the limit in step 14. A frame that comes back from the
 backlog is offered no earlier than step 24, so the order check of a frame
 that passed through the backlog, a second exchange and a refill after a
-give-back are all beyond this depth. Each step from step 20 on about
-doubles the time. Run alone on one core, ``can_egress.backlog`` took 127 s
-of processor time, about half of it in the last step. In ``make -C formal
+give-back are all beyond the depth. ``can_egress.backlog`` runs to depth 25
+so that the backlog count after a give-back applied in step 23 is checked in
+step 24. Each step from step 20 on about doubles the time. Run alone on one
+core at depth 24, ``can_egress.backlog`` took 127 s of processor time, about
+half of it in the last step. Run by ``make -C formal can_egress.backlog`` on
+two cores that other jobs shared, it took 82 s of processor time at depth 24
+and 141 s (176 s wall time) at depth 25. In ``make -C formal
 can_egress``, with a simulation build sharing the core, it took 216 s and
 ``can_egress.backlog_reach`` 144 s, about 125 s of it writing the three
 traces, and the six CAN egress tasks took 453 s together.
@@ -564,18 +569,20 @@ Assertions in simulation
      - Each frame, known by its first cell, is taken while no frame holds
        that cell and leaves once, by a release or by a drop that was
        counted, and the channel holds exactly the frames taken and not yet
-       left (queue, backlog, operations in flight other than refills, and a
-       waiting release or drop)
+       left (queue, backlog, the head frame of an open exchange, operations
+       in flight other than refills, and a waiting release or drop)
    * - ``kgw_can_egress_channel_chk``
      - ``a_key_order_backlog``
      - No frame is released while an earlier frame of its key, whose launch
        time at arrival was no later, is held and not dropped
    * - ``kgw_can_egress_channel_chk``
      - ``a_join_limit``, ``a_join_limit_full``, ``a_drop_refused``,
-       ``a_limit_giveback``
+       ``a_backlog_rise``, ``a_backlog_limit``
      - A join with the backlog at its limit is refused, and dropped if the
-       queue is full, every ``event_queue_full`` is such a refusal, and the
-       backlog grows over the limit of the clock before only by a give-back
+       queue is full, every ``event_queue_full`` is such a refusal, the
+       backlog count rises only to at most the limit of the clock before,
+       and it exceeds the limit only after the limit was lowered below it and
+       without rising since
 
 ``kgw_can_egress_channel_chk`` is bound into every channel. It keeps, per
 first cell, the key, the launch time and the arrival number of each frame
@@ -686,10 +693,15 @@ an earlier frame of that key waits in the backlog and the queue has room.
      - Later frame of a key offered at step 20; every unit test passed
    * - ``kgw_can_egress_backlog.sv``: a join is accepted with the backlog at
        its limit (``<=`` for ``<`` in ``join_accept``)
-     - ``can_egress.backlog``; ``a_join_limit``, ``a_join_limit_full`` and
-       ``a_limit_giveback`` in ``backlog_limit``, in Verilator and in the
-       four-state simulator
-     - Join accepted at the limit at step 13; assertions fired
+     - ``can_egress.backlog``; ``a_join_limit_full`` in ``backlog_limit``
+       and ``giveback_limit``, in Verilator
+     - Join accepted at the limit at step 13; assertion fired
+   * - ``kgw_can_egress_backlog.sv``: a give-back counts at once and its
+       refill lowers the count (the exchange never opened)
+     - ``can_egress.backlog``; ``a_backlog_rise`` in ``giveback_limit``, in
+       Verilator
+     - Count over the limit at step 24 (the same copy passed at depth 24);
+       assertion fired
 
 Limits
 ------
@@ -706,18 +718,20 @@ Limits
   set-and-hold entry that follows a rise, not one that comes with
   ``hold_request`` still low.
 * The CAN egress proofs cover one channel's queue with 2 entries for 20 and
-  18 clocks, and one channel with its backlog, at the sizes above, for 24
-  clocks. The intake, the six channels, the 32-entry queue and the eight
+  18 clocks, and one channel with its backlog, at the sizes above, for 25
+  clocks (24 in its cover task). The intake, the six channels, the 32-entry queue and the eight
   lists are checked only by the assertions and the unit testbench. In the
   channel proof no frame that passed through the backlog is offered within
   the depth, so the order of such a frame against the frames it passed is
   checked only in simulation (``a_key_order_backlog``).
-* The backlog can hold more frames than ``BACKLOG_LIMIT``: a give-back adds
-  a frame without the limit check of a join, and ``can_egress.backlog_reach``
-  reaches a give-back with the backlog at its limit. The property that the
-  backlog never holds more than its limit therefore does not hold, and
-  ``can_egress.backlog`` proves instead that a join is refused at the limit
-  and that only a give-back takes the backlog over it.
+* ``can_egress.backlog`` checks that the backlog count never exceeds
+  ``BACKLOG_LIMIT``, and ``can_egress.backlog_reach`` reaches a give-back
+  applied with the backlog at its limit. The refill that completes such an
+  exchange lies beyond the depth, so the count in it is checked only in
+  simulation (``a_backlog_rise``, ``a_backlog_limit`` and
+  ``a_frames_counted``, in ``giveback_limit`` among others). The limit is
+  fixed in the harness, so a lowered limit is also checked only in
+  simulation.
 * Launch times in the CAN egress proofs lie within 2^30 ns of the time a
   frame enters the queue. A frame that arrives later than that past its
   launch is not covered.

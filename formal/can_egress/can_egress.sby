@@ -17,7 +17,7 @@ reach: mode cover
 reach: vcd off
 reach: depth 24
 backlog: mode bmc
-backlog: depth 24
+backlog: depth 25
 backlog_reach: mode cover
 backlog_reach: depth 24
 backlog_reach: vcd off

@@ -352,7 +352,8 @@ module kgw_can_egress_channel_formal
                 + 3'(u_channel.s2_valid_q && u_channel.s2_op_q != OP_REFILL)
                 + 3'(u_channel.s3_valid_q && u_channel.s3_op_q != OP_REFILL)
                 + 3'(u_channel.s4_valid_q && u_channel.s4_op_q != OP_REFILL);
-    inside_count = 4'(queued) + 4'(backlog_count) + 4'(in_flight) + 4'(release_valid) + 4'(drop_valid);
+    inside_count = 4'(queued) + 4'(backlog_count) + 4'(u_channel.u_backlog.exchange_open_q) + 4'(in_flight)
+                   + 4'(release_valid) + 4'(drop_valid);
   end
 
   always_ff @(posedge clk) begin
@@ -441,9 +442,10 @@ module kgw_can_egress_channel_formal
         assert (u_channel.apply_join && !u_channel.join_accept && waiting[refused_number]);
       end
 
-      // Only a give-back takes the backlog past the limit
-      if (backlog_count > limit && backlog_count > backlog_before) begin
-        assert (giveback_before);
+      // The backlog never holds more than the limit, and a give-back leaves its count unchanged
+      assert (backlog_count <= limit);
+      if (giveback_before) begin
+        assert (backlog_count == backlog_before);
       end
     end
   end

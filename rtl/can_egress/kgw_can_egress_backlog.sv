@@ -70,6 +70,7 @@ module kgw_can_egress_backlog
   logic [LIST_COUNT-1:0] reached_q;
   logic [LISTS_W-1:0] used_q;
   logic [BACKLOG_W-1:0] count_q;
+  logic exchange_open_q;
   logic soon_q;
 
   logic [HASH_BUCKETS-1:0][BACKLOG_W-1:0] filter_count_q;
@@ -240,6 +241,7 @@ module kgw_can_egress_backlog
       end
       used_q <= '0;
       count_q <= '0;
+      exchange_open_q <= 1'b0;
     end else begin
       list_q <= list_next;
       if (place_go && !place_append) begin
@@ -247,10 +249,18 @@ module kgw_can_egress_backlog
       end else if (pop_valid && list_q[0].count == BACKLOG_W'(1)) begin
         used_q <= used_q - 1'b1;
       end
-      if (place_go) begin
+      // Count an exchange as one step
+      // The entry given back takes over the count of the head frame, which the refill that follows
+      // takes to the queue, so the count never passes the limit in an exchange.
+      if (place_go && !giveback_valid) begin
         count_q <= count_q + 1'b1;
-      end else if (pop_valid) begin
+      end else if (pop_valid && !exchange_open_q) begin
         count_q <= count_q - 1'b1;
+      end
+      if (giveback_valid) begin
+        exchange_open_q <= 1'b1;
+      end else if (pop_valid) begin
+        exchange_open_q <= 1'b0;
       end
     end
   end

@@ -412,7 +412,7 @@ module kgw_can_egress_channel_chk
   input logic                    apply_join,
   input logic                    join_accept,
   input logic                    reroute,
-  input logic                    apply_giveback,
+  input logic                    exchange_open,
   input logic                    event_queue_full,
   input logic [QUEUED_W-1:0]     queued,
   input logic [BACKLOG_W-1:0]    backlog_count,
@@ -489,7 +489,7 @@ module kgw_can_egress_channel_chk
   logic [15:0] inside_count;
 
   always_comb begin
-    inside_count = 16'(queued) + 16'(backlog_count) + 16'(release_valid) + 16'(drop_valid);
+    inside_count = 16'(queued) + 16'(backlog_count) + 16'(exchange_open) + 16'(release_valid) + 16'(drop_valid);
     for (int s = 0; s < 4; s++) begin
       inside_count = inside_count + 16'(stage_valid[s] && stage_op[s] != OP_REFILL);
     end
@@ -519,9 +519,15 @@ module kgw_can_egress_channel_chk
   else $error("frame over the backlog limit with a full queue not dropped");
   a_drop_refused: assert property (@(posedge clk) disable iff (!rst_n) event_queue_full |-> apply_join && !join_accept)
   else $error("drop counted for a frame that was not refused");
-  a_limit_giveback: assert property (@(posedge clk) disable iff (!rst_n)
-    backlog_count > $past(limit) && backlog_count > $past(backlog_count) |-> $past(apply_giveback))
-  else $error("backlog grew to %0d over its limit without a give-back", backlog_count);
+
+  // The backlog stays within its limit, unless the limit was lowered below the frames it holds
+  a_backlog_rise: assert property (@(posedge clk) disable iff (!rst_n)
+    backlog_count > $past(backlog_count) |-> backlog_count <= $past(limit))
+  else $error("backlog grew to %0d over its limit of %0d", backlog_count, $past(limit));
+  a_backlog_limit: assert property (@(posedge clk) disable iff (!rst_n)
+    backlog_count > limit
+        |-> limit < $past(limit) || $past(backlog_count) > $past(limit) && backlog_count <= $past(backlog_count))
+  else $error("backlog holds %0d frames over its limit of %0d, which was not lowered", backlog_count, limit);
 
 endmodule
 /* verilator lint_on DECLFILENAME */
@@ -541,7 +547,7 @@ bind kgw_can_egress_channel kgw_can_egress_channel_chk u_channel_chk (
   .apply_join(apply_join),
   .join_accept(join_accept),
   .reroute(reroute),
-  .apply_giveback(apply_giveback),
+  .exchange_open(u_backlog.exchange_open_q),
   .event_queue_full(event_queue_full),
   .queued(queued),
   .backlog_count(backlog_count),
