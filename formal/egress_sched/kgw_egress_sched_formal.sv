@@ -203,6 +203,8 @@ module kgw_egress_sched_formal
   logic [TC_W-1:0] chosen_tc;
   logic stat_valid;
   stat_event_t stat_event;
+  logic stat_report;
+  logic [7:0] stat_tag;
 
   // Give frames to the two lowest classes only, each fresh from its fourth clock
   always_comb begin
@@ -264,6 +266,8 @@ module kgw_egress_sched_formal
     .chosen_tc(chosen_tc),
     .stat_valid(stat_valid),
     .stat_event(stat_event),
+    .stat_report(stat_report),
+    .stat_tag(stat_tag),
     .stat_ready(stat_ready)
   );
 

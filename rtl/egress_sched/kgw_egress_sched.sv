@@ -30,7 +30,9 @@ module kgw_egress_sched
   output logic        hold_request,
   output logic [NUM_TC-1:0] gate_state,
   output logic [1:0]  timestamp_valid,
-  output logic [1:0][7:0] timestamp_tag
+  output logic [1:0][7:0] timestamp_tag,
+  output logic        timestamp_drop_valid,
+  output logic [7:0]  timestamp_drop_tag
 );
 
   // Link RAM and free requesters
@@ -112,6 +114,8 @@ module kgw_egress_sched
   logic intake_free_ready;
   logic intake_stat_valid;
   stat_event_t intake_stat_event;
+  logic intake_stat_report;
+  logic [7:0] intake_stat_tag;
   logic intake_stat_ready;
   logic pop_valid;
   logic [TC_W-1:0] pop_tc;
@@ -144,6 +148,8 @@ module kgw_egress_sched
   logic [TC_W-1:0] chosen_tc;
   logic select_stat_valid;
   stat_event_t select_stat_event;
+  logic select_stat_report;
+  logic [7:0] select_stat_tag;
   logic select_stat_ready;
   logic express_busy;
   logic preempt_busy;
@@ -385,6 +391,8 @@ module kgw_egress_sched
     .free_ready(intake_free_ready),
     .stat_valid(intake_stat_valid),
     .stat_event(intake_stat_event),
+    .stat_report(intake_stat_report),
+    .stat_tag(intake_stat_tag),
     .stat_ready(intake_stat_ready),
     .pop_valid(pop_valid),
     .pop_tc(pop_tc),
@@ -468,6 +476,8 @@ module kgw_egress_sched
     .chosen_tc(chosen_tc),
     .stat_valid(select_stat_valid),
     .stat_event(select_stat_event),
+    .stat_report(select_stat_report),
+    .stat_tag(select_stat_tag),
     .stat_ready(select_stat_ready)
   );
 
@@ -631,6 +641,21 @@ module kgw_egress_sched
       stat.valid <= 1'b1;
     end else if (stat.ready) begin
       stat.valid <= 1'b0;
+    end
+  end
+
+  // Signal a tagged oversize drop with the first clock of its event
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timestamp_drop_valid <= 1'b0;
+    end else begin
+      timestamp_drop_valid <= stat_load && (select_stat_valid ? select_stat_report : intake_stat_report);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stat_load) begin
+      timestamp_drop_tag <= select_stat_valid ? select_stat_tag : intake_stat_tag;
     end
   end
 

@@ -67,7 +67,8 @@ module kgw_egress_sched_chk
 
   input logic stat_valid,
   input stat_event_t stat_event,
-  input logic stat_ready
+  input logic stat_ready,
+  input logic timestamp_drop_valid
 );
 
   logic [NUM_CELLS-1:0] owned;
@@ -239,6 +240,13 @@ module kgw_egress_sched_chk
   a_response_expected: assert property (@(posedge clk) disable iff (!rst_n) read_resp_valid |-> reads_outstanding != '0);
   a_stat_stable: assert property (@(posedge clk) disable iff (!rst_n) stat_valid && !stat_ready |=> stat_valid && $stable(stat_event));
 
+  // A tagged oversize drop is signaled in the first clock of its event
+  a_drop_report_event: assert property (@(posedge clk) disable iff (!rst_n)
+    timestamp_drop_valid |-> stat_valid && stat_event.counter == STAT_COUNTER_W'(DROP_OVERSIZE));
+  a_drop_report_first: assert property (@(posedge clk) disable iff (!rst_n)
+    timestamp_drop_valid |-> !$past(stat_valid && !stat_ready));
+  c_drop_report_stalled: cover property (@(posedge clk) disable iff (!rst_n) timestamp_drop_valid && !stat_ready);
+
   // Own each cell once, from its flit until its free
   assign flit_taken = in_valid & in_ready;
 
@@ -342,5 +350,6 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .free_ready(buffer.free_ready),
   .stat_valid(stat.valid),
   .stat_event(stat.event_data),
-  .stat_ready(stat.ready)
+  .stat_ready(stat.ready),
+  .timestamp_drop_valid(timestamp_drop_valid)
 );

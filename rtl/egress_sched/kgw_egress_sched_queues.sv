@@ -27,6 +27,8 @@ module kgw_egress_sched_queues
 
   output logic stat_valid,
   output stat_event_t stat_event,
+  output logic stat_report,
+  output logic [7:0] stat_tag,
   input logic stat_ready,
 
   input logic pop_valid,
@@ -251,6 +253,8 @@ module kgw_egress_sched_queues
           stat_event.set <= head_desc.from_host ? STAT_SET_PORT : STAT_SET_STREAM;
           stat_event.index <= head_desc.from_host ? STREAM_W'(PORT) : head_desc.stream;
           stat_event.counter <= STAT_COUNTER_W'(DROP_OVERSIZE);
+          stat_report <= head_desc.timestamp_request;
+          stat_tag <= head_desc.timestamp_tag;
           lane_drop[lane] <= !flit.tail;
           lane_active[lane] <= 1'b0;
         end else if (flit.head) begin

@@ -36,6 +36,8 @@ module kgw_egress_sched_select
 
   output logic stat_valid,
   output stat_event_t stat_event,
+  output logic stat_report,
+  output logic [7:0] stat_tag,
   input logic stat_ready
 );
 
@@ -77,6 +79,8 @@ module kgw_egress_sched_select
   logic stat_push;
   logic stat_room;
   stat_event_t stat_new;
+  logic report_new;
+  logic [7:0] tag_new;
   logic replenish;
   logic [NUM_TC-1:0] replenish_mask;
   logic shared_pick;
@@ -166,6 +170,8 @@ module kgw_egress_sched_select
     stat_new.set = STAT_SET_PORT;
     stat_new.index = STREAM_W'(PORT);
     stat_new.counter = STAT_FRAMES_OUT;
+    report_new = 1'b0;
+    tag_new = staged_desc[drop_index].timestamp_tag;
     if (stat_room) begin
       if (drop_found && !drop_busy) begin
         start_drop = 1'b1;
@@ -174,6 +180,7 @@ module kgw_egress_sched_select
         stat_new.set = staged_desc[drop_index].from_host ? STAT_SET_PORT : STAT_SET_STREAM;
         stat_new.index = staged_desc[drop_index].from_host ? STREAM_W'(PORT) : staged_desc[drop_index].stream;
         stat_new.counter = STAT_COUNTER_W'(DROP_OVERSIZE);
+        report_new = staged_desc[drop_index].timestamp_request;
       end else if (strict_found[1]) begin
         start_express = 1'b1;
         chosen_tc = strict_index[1];
@@ -231,19 +238,19 @@ module kgw_egress_sched_select
     end
   end
 
-  // Statistics events from selection
+  // Statistics events from selection, each drop with its timestamp tag
   kgw_fifo #(
-    .WIDTH($bits(stat_event_t)),
+    .WIDTH($bits(stat_event_t) + 9),
     .DEPTH(4)
   ) u_events (
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(stat_push),
     .in_ready(stat_room),
-    .in_data(stat_new),
+    .in_data({report_new, tag_new, stat_new}),
     .out_valid(stat_valid),
     .out_ready(stat_ready),
-    .out_data(stat_event),
+    .out_data({stat_report, stat_tag, stat_event}),
     .count(unused_event_count)
   );
 

@@ -17,6 +17,8 @@ module kgw_host_port
   kgw_buf_if.client                         egress_buffer,
   input  logic [NUM_PORTS-1:0][1:0]         timestamp_valid,
   input  logic [NUM_PORTS-1:0][1:0][7:0]    timestamp_tag,
+  input  logic [NUM_PORTS-1:0]              timestamp_drop_valid,
+  input  logic [NUM_PORTS-1:0][7:0]         timestamp_drop_tag,
   output logic                              report_lost,
   input  logic [31:0]                       host_in_tdata,
   input  logic [3:0]                        host_in_tkeep,
@@ -47,6 +49,7 @@ module kgw_host_port
   report_t report;
   logic [$clog2(REPORT_DEPTH+1)-1:0] report_count;
   logic [31:0] timestamp_lost;
+  logic [31:0] timestamp_oversize;
   logic egress_busy;
 
   // Registers
@@ -129,6 +132,8 @@ module kgw_host_port
     .egress_latency(egress_latency),
     .timestamp_valid(timestamp_valid),
     .timestamp_tag(timestamp_tag),
+    .oversize_valid(timestamp_drop_valid),
+    .oversize_tag(timestamp_drop_tag),
     .drop_report_valid(drop_report_valid),
     .drop_report(drop_report),
     .report_valid(report_valid),
@@ -136,7 +141,8 @@ module kgw_host_port
     .report(report),
     .report_count(report_count),
     .lost(timestamp_lost),
-    .lost_now(report_lost)
+    .lost_now(report_lost),
+    .oversize_count(timestamp_oversize)
   );
 
   kgw_host_port_egress u_egress (
@@ -199,6 +205,7 @@ module kgw_host_port
       REG_EGRESS_LATENCY_A: read_value = 32'(egress_latency[0]);
       REG_EGRESS_LATENCY_B: read_value = 32'(egress_latency[1]);
       REG_TIMESTAMP_LOST: read_value = timestamp_lost;
+      REG_TIMESTAMP_OVERSIZE: read_value = timestamp_oversize;
       default: begin
         read_value = '0;
         read_error = 1'b1;

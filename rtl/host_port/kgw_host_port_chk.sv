@@ -2,6 +2,7 @@
 
 module kgw_host_port_chk
   import kgw_pkg::*;
+  import kgw_host_port_pkg::*;
 (
   input logic                clk,
   input logic                rst_n,
@@ -38,7 +39,12 @@ module kgw_host_port_chk
   input logic                data_push,
   input logic                data_room,
   input logic                cell_done,
-  input logic                cell_tail
+  input logic                cell_tail,
+  input logic                report_valid,
+  input logic [4:0]          report_status,
+  input logic                report_interface,
+  input ptp_time_t           report_time,
+  input logic [$clog2(REPORT_DEPTH+1)-1:0] report_count
 );
 
   // Offers hold until taken
@@ -74,6 +80,12 @@ module kgw_host_port_chk
   // Answer and cell queues never overflow
   a_answer_room: assert property (@(posedge clk) disable iff (!rst_n) answer_push |-> answer_room);
   a_data_room: assert property (@(posedge clk) disable iff (!rst_n) data_push |-> data_room);
+
+  // Reports stay within the queue, and a drop report carries no time
+  a_report_room: assert property (@(posedge clk) disable iff (!rst_n)
+    report_count <= ($clog2(REPORT_DEPTH+1))'(REPORT_DEPTH));
+  a_drop_report_format: assert property (@(posedge clk) disable iff (!rst_n)
+    report_valid && report_status != '0 |-> !report_interface && report_time == '0);
 
   // The last word of a frame is in its tail cell
   a_tail_cell: assert property (@(posedge clk) disable iff (!rst_n)
@@ -117,5 +129,10 @@ bind kgw_host_port kgw_host_port_chk u_chk (
   .data_push(egress_buffer.read_resp_valid),
   .data_room(u_egress.u_data.in_ready),
   .cell_done(u_egress.cell_done),
-  .cell_tail(u_egress.meta_head.tail)
+  .cell_tail(u_egress.meta_head.tail),
+  .report_valid(report_valid),
+  .report_status(report.status),
+  .report_interface(report.interface_preempt),
+  .report_time(report.time_value),
+  .report_count(report_count)
 );

@@ -19,7 +19,9 @@ package kgw_host_port_pkg;
   localparam int unsigned HANDLE_DEPTH = 64;
   localparam int unsigned RECORD_DEPTH = 4;
   localparam int unsigned REPORT_DEPTH = 8;
-  localparam int unsigned REPORT_SOURCES = 5;
+  localparam int unsigned TIMESTAMP_SOURCES = 4;
+  localparam int unsigned OVERSIZE_SOURCE = TIMESTAMP_SOURCES;
+  localparam int unsigned REPORT_SOURCES = TIMESTAMP_SOURCES + NUM_PORTS + 1;
   localparam int unsigned READ_DEPTH = 3;
   localparam int unsigned RELEASE_DEPTH = 4;
 
@@ -35,6 +37,7 @@ package kgw_host_port_pkg;
   localparam logic [CSR_ADDR_W-1:0] REG_EGRESS_LATENCY_A = 10'h003;
   localparam logic [CSR_ADDR_W-1:0] REG_EGRESS_LATENCY_B = 10'h004;
   localparam logic [CSR_ADDR_W-1:0] REG_TIMESTAMP_LOST = 10'h005;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIMESTAMP_OVERSIZE = 10'h006;
 
   // One cell of a frame from the host
   typedef struct packed {

@@ -14,6 +14,10 @@ module kgw_host_port_reports
   input  logic [NUM_PORTS-1:0][1:0]               timestamp_valid,
   input  logic [NUM_PORTS-1:0][1:0][7:0]          timestamp_tag,
 
+  // Oversize drops of tagged frames, by port
+  input  logic [NUM_PORTS-1:0]                    oversize_valid,
+  input  logic [NUM_PORTS-1:0][7:0]               oversize_tag,
+
   // Drop reports from host ingress
   input  logic                                    drop_report_valid,
   input  report_t                                 drop_report,
@@ -24,7 +28,8 @@ module kgw_host_port_reports
   output report_t                                 report,
   output logic [$clog2(REPORT_DEPTH+1)-1:0]       report_count,
   output logic [31:0]                             lost,
-  output logic                                    lost_now
+  output logic                                    lost_now,
+  output logic [31:0]                             oversize_count
 );
 
   localparam int unsigned POINTER_W = $clog2(REPORT_DEPTH);
@@ -55,18 +60,31 @@ module kgw_host_port_reports
     if (!rst_n) begin
       capture_valid <= '0;
     end else begin
-      capture_valid <= {drop_report_valid, timestamp_valid[1][1], timestamp_valid[1][0],
+      capture_valid <= {drop_report_valid, oversize_valid, timestamp_valid[1][1], timestamp_valid[1][0],
                         timestamp_valid[0][1], timestamp_valid[0][0]};
     end
   end
 
   always_ff @(posedge clk) begin
     capture_time <= '{seconds: seconds, nanos: nanos};
-    for (int source = 0; source < REPORT_SOURCES - 1; source++) begin
+    for (int source = 0; source < TIMESTAMP_SOURCES; source++) begin
       capture[source] <= '{port: source >= 2, interface_preempt: source % 2 == 1,
                            tag: timestamp_tag[source/2][source%2], status: '0, time_value: '0};
     end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      capture[OVERSIZE_SOURCE+port] <= '{port: 1'(port), interface_preempt: 1'b0, tag: oversize_tag[port],
+                                         status: 5'(DROP_OVERSIZE), time_value: '0};
+    end
     capture[REPORT_SOURCES-1] <= drop_report;
+  end
+
+  // Count the oversize drops as they are captured
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      oversize_count <= '0;
+    end else begin
+      oversize_count <= oversize_count + 32'(capture_valid[OVERSIZE_SOURCE]) + 32'(capture_valid[OVERSIZE_SOURCE+1]);
+    end
   end
 
   // Add the port's egress latency and rank the events in source order
@@ -88,11 +106,13 @@ module kgw_host_port_reports
   end
 
   always_ff @(posedge clk) begin
-    for (int source = 0; source < REPORT_SOURCES - 1; source++) begin
+    for (int source = 0; source < TIMESTAMP_SOURCES; source++) begin
       corrected[source] <= capture[source];
       corrected[source].time_value <= time_add(capture_time, egress_latency[source/2]);
     end
-    corrected[REPORT_SOURCES-1] <= capture[REPORT_SOURCES-1];
+    for (int source = TIMESTAMP_SOURCES; source < REPORT_SOURCES; source++) begin
+      corrected[source] <= capture[source];
+    end
   end
 
   // Admit events in source order as far as there is room

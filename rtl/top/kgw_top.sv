@@ -424,6 +424,8 @@ module kgw_top
   logic [NUM_PORTS-1:0][NUM_TC-1:0] gate_state;
   logic [NUM_PORTS-1:0][NUM_TX_QUEUES-1:0] timestamp_valid;
   logic [NUM_PORTS-1:0][NUM_TX_QUEUES-1:0][TIMESTAMP_TAG_W-1:0] timestamp_tag;
+  logic [NUM_PORTS-1:0] timestamp_drop_valid;
+  logic [NUM_PORTS-1:0][TIMESTAMP_TAG_W-1:0] timestamp_drop_tag;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress
     kgw_egress_sched #(
@@ -453,7 +455,9 @@ module kgw_top
       .hold_request(eth_hold_request[port]),
       .gate_state(gate_state[port]),
       .timestamp_valid(timestamp_valid[port]),
-      .timestamp_tag(timestamp_tag[port])
+      .timestamp_tag(timestamp_tag[port]),
+      .timestamp_drop_valid(timestamp_drop_valid[port]),
+      .timestamp_drop_tag(timestamp_drop_tag[port])
     );
   end
 
@@ -561,6 +565,8 @@ module kgw_top
     .egress_buffer(buf_clients[CLIENT_HOST_EGRESS]),
     .timestamp_valid(timestamp_valid),
     .timestamp_tag(timestamp_tag),
+    .timestamp_drop_valid(timestamp_drop_valid),
+    .timestamp_drop_tag(timestamp_drop_tag),
     .report_lost(report_lost),
     .host_in_tdata(host_in_tdata),
     .host_in_tkeep(host_in_tkeep),

@@ -70,6 +70,8 @@ module tb;
   logic [NUM_TC-1:0] gate_state;
   logic [1:0] timestamp_valid;
   logic [1:0][7:0] timestamp_tag;
+  logic timestamp_drop_valid;
+  logic [7:0] timestamp_drop_tag;
 
   kgw_egress_sched #(
     .PORT(PORT)
@@ -98,7 +100,9 @@ module tb;
     .hold_request(hold_request),
     .gate_state(gate_state),
     .timestamp_valid(timestamp_valid),
-    .timestamp_tag(timestamp_tag)
+    .timestamp_tag(timestamp_tag),
+    .timestamp_drop_valid(timestamp_drop_valid),
+    .timestamp_drop_tag(timestamp_drop_tag)
   );
 
   initial clk = 1'b0;

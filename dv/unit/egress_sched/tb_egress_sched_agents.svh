@@ -10,6 +10,7 @@
     bit timestamp_request;
     logic [7:0] timestamp_tag;
     int timestamp_reports;
+    int drop_reports;
     logic [7:0] stream;
     int lane;
     cell_t handles[$];
@@ -103,6 +104,7 @@
     frame.timestamp_request = request.timestamp_request;
     frame.timestamp_tag = 8'(frame.id);
     frame.timestamp_reports = 0;
+    frame.drop_reports = 0;
     frame.stream = request.stream;
     length = request.length;
     frame.lane = request.from_host ? 1 : 0;
@@ -532,6 +534,44 @@
           end
         end
       end
+    end
+  end
+
+  // Oversize drop signals, each in the first clock of a DROP_OVERSIZE event and for a tagged frame not sent
+  int drop_pulses;
+  int drop_stalled_pulses;
+  bit stat_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_held = 1'b0;
+    end else begin
+      if (timestamp_drop_valid === 1'b1) begin
+        int found;
+        if (!stat.valid || stat.event_data.counter != STAT_COUNTER_W'(DROP_OVERSIZE) || stat_held) begin
+          fail($sformatf("timestamp_drop_valid for tag %02h outside the first clock of an oversize event",
+                         timestamp_drop_tag));
+        end
+        found = -1;
+        foreach (frames[id]) begin
+          if (found < 0 && frames[id].timestamp_request && frames[id].timestamp_tag == timestamp_drop_tag
+              && !frames[id].sent && frames[id].offered_clock == 0 && frames[id].drop_reports == 0) begin
+            found = id;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("timestamp_drop_valid for tag %02h, which no dropped tagged frame carries", timestamp_drop_tag));
+        end else begin
+          frames[found].drop_reports++;
+        end
+        drop_pulses++;
+        if (!stat.ready) begin
+          drop_stalled_pulses++;
+        end
+      end else if (timestamp_drop_valid !== 1'b0) begin
+        fail("timestamp_drop_valid unknown");
+      end
+      stat_held = stat.valid && !stat.ready;
     end
   end
 

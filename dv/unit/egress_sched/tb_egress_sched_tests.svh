@@ -231,7 +231,7 @@
     int tagged_sent;
     int tagged_dropped;
 
-    // Expect one report per tagged frame sent and none for a tagged frame dropped
+    // Expect a timestamp for each tagged frame sent and a drop signal for each tagged frame dropped
     tagged_sent = 0;
     tagged_dropped = 0;
     foreach (frames[id]) begin
@@ -245,10 +245,19 @@
           fail($sformatf("tagged frame %0d (%s) gave %0d timestamp reports", id, frames[id].sent ? "sent" : "dropped",
                          frames[id].timestamp_reports));
         end
+        if (frames[id].drop_reports != (frames[id].sent ? 0 : 1)) begin
+          fail($sformatf("tagged frame %0d (%s) gave %0d drop signals", id, frames[id].sent ? "sent" : "dropped",
+                         frames[id].drop_reports));
+        end
       end
     end
     $display("timestamps: %0d tagged frames sent, %0d tagged frames dropped, %0d reports on timestamp_valid",
              tagged_sent, tagged_dropped, timestamp_pulses);
+    $display("timestamps: %0d drop signals on timestamp_drop_valid, %0d of them while the statistics port stalled",
+             drop_pulses, drop_stalled_pulses);
+    if (drop_pulses != tagged_dropped) begin
+      fail($sformatf("%0d drop signals, %0d tagged frames dropped", drop_pulses, tagged_dropped));
+    end
     if (timestamp_pulses != timestamp_expect.size()) begin
       fail($sformatf("%0d reports on timestamp_valid, %0d first-word handshakes of tagged frames", timestamp_pulses,
                      timestamp_expect.size()));

@@ -59,6 +59,8 @@ module tb;
   kgw_buf_if egress_buffer ();
   logic [1:0][1:0] timestamp_valid;
   logic [1:0][1:0][7:0] timestamp_tag;
+  logic [1:0] timestamp_drop_valid;
+  logic [1:0][7:0] timestamp_drop_tag;
   logic report_lost;
   logic [31:0] host_in_tdata;
   logic [3:0] host_in_tkeep;
@@ -85,6 +87,8 @@ module tb;
     .egress_buffer(egress_buffer),
     .timestamp_valid(timestamp_valid),
     .timestamp_tag(timestamp_tag),
+    .timestamp_drop_valid(timestamp_drop_valid),
+    .timestamp_drop_tag(timestamp_drop_tag),
     .report_lost(report_lost),
     .host_in_tdata(host_in_tdata),
     .host_in_tkeep(host_in_tkeep),
@@ -471,8 +475,14 @@ module tb;
 
   capture_t captured[$];
 
+  // Oversize drops from the egress schedulers, port A first within a clock
+  capture_t captured_drops[$];
+  int drops_since_reset;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      drops_since_reset = 0;
+    end else begin
       for (int port = 0; port < 2; port++) begin
         for (int interface_index = 0; interface_index < 2; interface_index++) begin
           if (timestamp_valid[port][interface_index]) begin
@@ -480,6 +490,13 @@ module tb;
                                  tag: timestamp_tag[port][interface_index],
                                  seconds: time_bus.seconds, nanos: time_bus.nanos});
           end
+        end
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (timestamp_drop_valid[port]) begin
+          captured_drops.push_back('{port: port, interface_index: 0, tag: timestamp_drop_tag[port], seconds: 0,
+                                     nanos: 0});
+          drops_since_reset++;
         end
       end
     end

@@ -106,7 +106,22 @@
     feed_queue.push_back(frame);
   endtask
 
-  // Pulse timestamp inputs for one clock
+  // Pulse timestamp and oversize drop inputs for one clock
+  task automatic pulse_both(input logic [1:0][1:0] valid, input logic [1:0] drop_valid, input int tag_base);
+    @(negedge clk);
+    timestamp_valid <= valid;
+    timestamp_drop_valid <= drop_valid;
+    for (int port = 0; port < 2; port++) begin
+      for (int interface_index = 0; interface_index < 2; interface_index++) begin
+        timestamp_tag[port][interface_index] <= 8'(tag_base + 2 * port + interface_index);
+      end
+      timestamp_drop_tag[port] <= 8'(tag_base + 4 + port);
+    end
+    @(negedge clk);
+    timestamp_valid <= '0;
+    timestamp_drop_valid <= '0;
+  endtask
+
   task automatic pulse(input logic [1:0][1:0] valid, input int tag_base);
     @(negedge clk);
     timestamp_valid <= valid;
@@ -117,6 +132,42 @@
     end
     @(negedge clk);
     timestamp_valid <= '0;
+  endtask
+
+  task automatic pulse_drop(input logic [1:0] drop_valid, input int tag_base);
+    @(negedge clk);
+    timestamp_drop_valid <= drop_valid;
+    for (int port = 0; port < 2; port++) begin
+      timestamp_drop_tag[port] <= 8'(tag_base + port);
+    end
+    @(negedge clk);
+    timestamp_drop_valid <= '0;
+  endtask
+
+  // Match reports against a list in order, skipping lost ones when allowed
+  task automatic match_reports(input report_model_t expected[$], input report_model_t seen[$],
+                              input bit allow_lost, input string kind);
+    int next;
+    next = 0;
+    foreach (seen[index]) begin
+      while (next < expected.size() && !same_report(expected[next], seen[index])) begin
+        if (!allow_lost) begin
+          fail($sformatf("%s report %0d: port %0d tag %0d status %0d, expected port %0d tag %0d status %0d", kind,
+                         index, seen[index].port, seen[index].tag, seen[index].status, expected[next].port,
+                         expected[next].tag, expected[next].status));
+        end
+        next++;
+      end
+      if (next == expected.size()) begin
+        fail($sformatf("%s report %0d tag %0d out of order or not expected", kind, index, seen[index].tag));
+        break;
+      end
+      next++;
+      checked++;
+    end
+    if (!allow_lost && seen.size() != expected.size()) begin
+      fail($sformatf("%0d %s reports, %0d expected", seen.size(), kind, expected.size()));
+    end
   endtask
 
   // Register access
@@ -184,6 +235,8 @@
     report_model_t expected_timestamps[$];
     report_model_t seen_timestamps[$];
     report_model_t seen_drops[$];
+    report_model_t expected_oversize[$];
+    report_model_t seen_oversize[$];
     int frame_index;
     logic [31:0] lost_value;
     bit error;
@@ -265,6 +318,7 @@
           fail($sformatf("report reserved bits 0x%08h", message.words[0]));
         end
         if (report.status == 0) seen_timestamps.push_back(report);
+        else if (report.status == DROP_OVERSIZE) seen_oversize.push_back(report);
         else seen_drops.push_back(report);
       end else begin
         fail($sformatf("message type %0d", message.words[0][3:0]));
@@ -335,12 +389,26 @@
       end
     end
 
+    // Oversize drops from the schedulers, in capture order
+    foreach (captured_drops[index]) begin
+      expected_oversize.push_back('{port: captured_drops[index].port, interface_index: 0, tag: captured_drops[index].tag,
+                                    status: DROP_OVERSIZE, seconds: 0, nanos: 0});
+    end
+    match_reports(expected_oversize, seen_oversize, allow_lost, "oversize drop");
+    csr_access(32'h018, 1'b0, '0, lost_value, error);
+    if (error || int'(lost_value) != drops_since_reset) begin
+      fail($sformatf("TIMESTAMP_OVERSIZE %0d error %0d, %0d oversize drops signaled", lost_value, error,
+                     drops_since_reset));
+    end
+    checked++;
+
     // Lost reports
     csr_access(32'h014, 1'b0, '0, lost_value, error);
-    if (int'(lost_value) != expected_timestamps.size() + expected_drop_reports.size() - seen_timestamps.size()
-        - seen_drops.size()) begin
+    if (int'(lost_value) != expected_timestamps.size() + expected_drop_reports.size() + expected_oversize.size()
+        - seen_timestamps.size() - seen_drops.size() - seen_oversize.size()) begin
       fail($sformatf("TIMESTAMP_LOST %0d, %0d reports missing", lost_value,
-                     expected_timestamps.size() + expected_drop_reports.size() - seen_timestamps.size() - seen_drops.size()));
+                     expected_timestamps.size() + expected_drop_reports.size() + expected_oversize.size()
+                     - seen_timestamps.size() - seen_drops.size() - seen_oversize.size()));
     end
     lost_model = int'(lost_value);
     if ((lost_clocks == 0) != (lost_value == 0) || lost_clocks > int'(lost_value)) begin
@@ -361,9 +429,9 @@
 
     // Every cell back
     if (free_cells.size() != NUM_CELLS) fail($sformatf("%0d cells still held", NUM_CELLS - free_cells.size()));
-    $display("  checked %0d items: %0d and %0d port frames, %0d host frames, %0d timestamp and %0d drop reports, %0d lost",
+    $display("  checked %0d items: %0d and %0d port frames, %0d host frames, %0d timestamp, %0d drop and %0d oversize reports, %0d lost",
              checked, port_frames[0].size(), port_frames[1].size(), frame_index, seen_timestamps.size(),
-             seen_drops.size(), lost_model);
+             seen_drops.size(), seen_oversize.size(), lost_model);
   endtask
 
   task automatic clear_expectations();
@@ -377,6 +445,7 @@
     counted.delete();
     out_messages.delete();
     captured.delete();
+    captured_drops.delete();
   endtask
 
   // Reset, then wait until the block is operational
@@ -412,6 +481,8 @@
     csr_write(32'h000, 0, 1);
     csr_write(32'h014, 0, 1);
     csr_write(32'h018, 0, 1);
+    csr_expect(32'h018, 0, '1);
+    csr_write(32'h01C, 0, 1);
     csr_expect(32'h004, 100, '1);
 
     $display("  frames to port A, port B and both");
@@ -687,10 +758,86 @@
           pulse(4'($urandom_range(1, 15)), index * 4);
         end
       end
+      begin
+        for (int index = 0; index < 40; index++) begin
+          repeat ($urandom_range(10, 400)) @(posedge clk);
+          pulse_drop(2'($urandom_range(1, 3)), index * 2);
+        end
+      end
     join
 
     // Reports can be lost in a full queue while host_out is busy, and each loss is counted
     check_all(1);
+  endtask
+
+  task automatic test_oversize_reports();
+    int reports;
+    $display("  oversize drops of port A, of port B and of both");
+    set_latencies(0, 0, 700, 900);
+    pulse_drop(2'b01, 8'h10);
+    repeat (5) @(posedge clk);
+    pulse_drop(2'b10, 8'h20);
+    repeat (5) @(posedge clk);
+    pulse_drop(2'b11, 8'h30);
+    repeat (3) @(posedge clk);
+    pulse_both(4'b0101, 2'b10, 8'h40);
+
+    $display("  tagged frames dropped at host ingress beside them");
+    send(3, 2, 1, 8'h50, make_bytes(1600, 1), 0);
+    send(1, 2, 1, 8'h51, make_bytes(100, 2), 0);
+    repeat (40) @(posedge clk);
+    pulse_drop(2'b01, 8'h51);
+    check_all(0);
+
+    $display("  two clocks of four timestamps and two oversize drops while host_out is held");
+    clear_expectations();
+    out_hold = 1;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    timestamp_valid <= '1;
+    timestamp_drop_valid <= '1;
+    for (int port = 0; port < 2; port++) begin
+      for (int interface_index = 0; interface_index < 2; interface_index++) begin
+        timestamp_tag[port][interface_index] <= 8'(8'h60 + 2 * port + interface_index);
+      end
+      timestamp_drop_tag[port] <= 8'(8'h64 + port);
+    end
+    @(negedge clk);
+    for (int port = 0; port < 2; port++) begin
+      for (int interface_index = 0; interface_index < 2; interface_index++) begin
+        timestamp_tag[port][interface_index] <= 8'(8'h70 + 2 * port + interface_index);
+      end
+      timestamp_drop_tag[port] <= 8'(8'h74 + port);
+    end
+    @(negedge clk);
+    timestamp_valid <= '0;
+    timestamp_drop_valid <= '0;
+    repeat (10) @(posedge clk);
+    if (u_dut.report_count != 8) fail($sformatf("%0d reports queued, 8 expected", u_dut.report_count));
+    out_hold = 0;
+    wait_quiet();
+
+    // Expect both sources of the first clock in queue order, then the two port A timestamps of the second
+    begin
+      int order[8] = '{8'h60, 8'h61, 8'h62, 8'h63, 8'h64, 8'h65, 8'h70, 8'h71};
+      reports = 0;
+      foreach (out_messages[index]) begin
+        if (out_messages[index].words[0][3:0] != 4'd3) continue;
+        if (reports < 8 && out_messages[index].words[0][15:8] != order[reports]) begin
+          fail($sformatf("report %0d carries tag %02h, %02h expected", reports, out_messages[index].words[0][15:8],
+                         order[reports]));
+        end
+        if (reports >= 4 && reports < 6 && (out_messages[index].words[0][20:16] != DROP_OVERSIZE
+                                            || out_messages[index].words[0][4] != reports - 4)) begin
+          fail($sformatf("report %0d header 0x%08h, oversize drop of port %0d expected", reports,
+                         out_messages[index].words[0], reports - 4));
+        end
+        reports++;
+      end
+      if (reports != 8) fail($sformatf("%0d reports sent, 8 expected", reports));
+    end
+    check_all(1);
+    if (lost_model != 4) fail($sformatf("%0d reports lost, 4 expected", lost_model));
   endtask
 
   initial begin
@@ -704,6 +851,8 @@
     host_in_tdata = '0;
     timestamp_valid = '0;
     timestamp_tag = '0;
+    timestamp_drop_valid = '0;
+    timestamp_drop_tag = '0;
     fabric_in.valid = '0;
     fabric_in.flit = '0;
     csr.req_valid = 1'b0;
@@ -735,6 +884,7 @@
       "line_rate": test_line_rate();
       "latency_write": test_latency_write();
       "random": test_random();
+      "oversize_reports": test_oversize_reports();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
