@@ -33,10 +33,11 @@ module kgw_can_ingress_policer
 
   localparam int unsigned HISTORY = 4;
   localparam int unsigned SUM_W = TOKEN_W + 2;
-  localparam int unsigned ELAPSED_LOW_W = TIME_W / 2;
-  localparam int unsigned ELAPSED_HIGH_W = TIME_W - ELAPSED_LOW_W;
-  localparam int unsigned RATE_LOW_W = RATE_W / 2;
-  localparam int unsigned RATE_HIGH_W = RATE_W - RATE_LOW_W;
+  localparam int unsigned NUM_ELAPSED_PARTS = 4;
+  localparam int unsigned ELAPSED_PART_W = TIME_W / NUM_ELAPSED_PARTS;
+  localparam int unsigned NUM_RATE_PARTS = 2;
+  localparam int unsigned RATE_PART_W = RATE_W / NUM_RATE_PARTS;
+  localparam int unsigned PRODUCT_W = ELAPSED_PART_W + RATE_PART_W;
 
   typedef struct packed {
     op_t                 op;
@@ -94,10 +95,7 @@ module kgw_can_ingress_policer
   logic [RATE_W-1:0] s5_rate;
   logic [BURST_W-1:0] s5_burst;
   logic [RECORD_LEN_W-1:0] s5_bytes;
-  logic [RATE_LOW_W+ELAPSED_LOW_W-1:0] s6_product_low_low;
-  logic [RATE_HIGH_W+ELAPSED_LOW_W-1:0] s6_product_low_high;
-  logic [RATE_LOW_W+ELAPSED_HIGH_W-1:0] s6_product_high_low;
-  logic [RATE_HIGH_W+ELAPSED_HIGH_W-1:0] s6_product_high_high;
+  logic [PRODUCT_W-1:0] s6_products[NUM_ELAPSED_PARTS][NUM_RATE_PARTS];
   logic [SCALED_BURST_W-1:0] s6_burst_scaled;
   logic [SCALED_COST_W-1:0] s6_cost_scaled;
   logic [TOKEN_W-1:0] s7_gain;
@@ -128,6 +126,7 @@ module kgw_can_ingress_policer
 
   // Sixth stage
   logic [GAIN_W-1:0] s6_gain_full;
+  logic [SUM_W-1:0] s6_gain_sum;
   logic [SUM_W-1:0] s6_gain_less_cap;
   logic [SUM_W-1:0] s6_gain_less_cost;
   logic [TOKEN_W-1:0] s6_cap;
@@ -329,19 +328,31 @@ module kgw_can_ingress_policer
     s6_unlimited <= s5_unlimited;
     s6_last <= s5_last;
     s6_tokens <= s5_tokens;
-    s6_product_low_low <= s5_elapsed[ELAPSED_LOW_W-1:0] * s5_rate[RATE_LOW_W-1:0];
-    s6_product_low_high <= s5_elapsed[ELAPSED_LOW_W-1:0] * s5_rate[RATE_W-1:RATE_LOW_W];
-    s6_product_high_low <= s5_elapsed[TIME_W-1:ELAPSED_LOW_W] * s5_rate[RATE_LOW_W-1:0];
-    s6_product_high_high <= s5_elapsed[TIME_W-1:ELAPSED_LOW_W] * s5_rate[RATE_W-1:RATE_LOW_W];
+    for (int elapsed_part = 0; elapsed_part < NUM_ELAPSED_PARTS; elapsed_part++) begin
+      for (int rate_part = 0; rate_part < NUM_RATE_PARTS; rate_part++) begin
+        s6_products[elapsed_part][rate_part]
+            <= PRODUCT_W'(s5_elapsed[elapsed_part*ELAPSED_PART_W+:ELAPSED_PART_W])
+               * PRODUCT_W'(s5_rate[rate_part*RATE_PART_W+:RATE_PART_W]);
+      end
+    end
     s6_burst_scaled <= burst_thousands(s5_burst);
     s6_cost_scaled <= cost_thousands(s5_bytes);
   end
 
-  // Only the gain's lower 42 bits are added, because any gain of 2^42 or more is above every cap
-  assign s6_gain_full = GAIN_W'(s6_product_low_low)
-                        + (GAIN_W'(s6_product_low_high) << RATE_LOW_W)
-                        + (GAIN_W'(s6_product_high_low) << ELAPSED_LOW_W)
-                        + (GAIN_W'(s6_product_high_high) << (ELAPSED_LOW_W + RATE_LOW_W));
+  // Place the partial products at their weights
+  always_comb begin
+    s6_gain_full = '0;
+    s6_gain_sum = '0;
+    for (int elapsed_part = 0; elapsed_part < NUM_ELAPSED_PARTS; elapsed_part++) begin
+      for (int rate_part = 0; rate_part < NUM_RATE_PARTS; rate_part++) begin
+        s6_gain_full = s6_gain_full + (GAIN_W'(s6_products[elapsed_part][rate_part])
+                                       << (elapsed_part * ELAPSED_PART_W + rate_part * RATE_PART_W));
+        s6_gain_sum = s6_gain_sum + (SUM_W'(s6_products[elapsed_part][rate_part])
+                                     << (elapsed_part * ELAPSED_PART_W + rate_part * RATE_PART_W));
+      end
+    end
+  end
+
   assign s6_cap = {s6_burst_scaled, 16'd0};
   assign s6_cost = {{(TOKEN_W - SCALED_COST_W - 16) {1'b0}}, s6_cost_scaled, 16'd0};
 
@@ -349,16 +360,8 @@ module kgw_can_ingress_policer
   // that the seventh stage adds only two operands in its loop through the forwarded tokens.
   // These differences are exact whenever the gain is below 2^42, and a larger gain fills the
   // bucket without them.
-  assign s6_gain_less_cap = SUM_W'(s6_product_low_low)
-                            + (SUM_W'(s6_product_low_high) << RATE_LOW_W)
-                            + (SUM_W'(s6_product_high_low) << ELAPSED_LOW_W)
-                            + (SUM_W'(s6_product_high_high) << (ELAPSED_LOW_W + RATE_LOW_W))
-                            - SUM_W'(s6_cap);
-  assign s6_gain_less_cost = SUM_W'(s6_product_low_low)
-                             + (SUM_W'(s6_product_low_high) << RATE_LOW_W)
-                             + (SUM_W'(s6_product_high_low) << ELAPSED_LOW_W)
-                             + (SUM_W'(s6_product_high_high) << (ELAPSED_LOW_W + RATE_LOW_W))
-                             - SUM_W'(s6_cost);
+  assign s6_gain_less_cap = s6_gain_sum - SUM_W'(s6_cap);
+  assign s6_gain_less_cost = s6_gain_sum - SUM_W'(s6_cost);
 
   // Match the bucket against the writes the seventh stage will see
   always_comb begin
