@@ -52,21 +52,17 @@ module kgw_eth_ingress_meter
   localparam int unsigned NUM_BUCKETS = 2;
   localparam int unsigned COMMITTED = 0;
   localparam int unsigned EXCESS = 1;
-  localparam int unsigned RATE_LOW_W = RATE_W / 2;
+  localparam int unsigned NUM_RATE_PARTS = 2;
+  localparam int unsigned RATE_PART_W = RATE_W / NUM_RATE_PARTS;
+  localparam int unsigned NUM_ELAPSED_PARTS = 4;
+  localparam int unsigned ELAPSED_PART_W = TIME_W / NUM_ELAPSED_PARTS;
+  localparam int unsigned HALF_PARTS = NUM_ELAPSED_PARTS / 2;
   localparam int unsigned ELAPSED_LOW_W = TIME_W / 2;
-  localparam int unsigned PART_W = RATE_LOW_W + ELAPSED_LOW_W;
+  localparam int unsigned PART_W = RATE_PART_W + ELAPSED_PART_W;
   localparam int unsigned HALF_W = RATE_W + ELAPSED_LOW_W;
   localparam int unsigned FRACTION_W = TOKEN_FRACTION_W;
   localparam int unsigned WHOLE_W = TOKEN_W - FRACTION_W;
   localparam int unsigned DIFFERENCE_W = WHOLE_W + 2;
-
-  // Products of the elapsed time halves by the rate halves
-  typedef struct packed {
-    logic [PART_W-1:0] low_low;
-    logic [PART_W-1:0] low_high;
-    logic [PART_W-1:0] high_low;
-    logic [PART_W-1:0] high_high;
-  } parts_t;
 
   op_t admit;
   op_t stage1;
@@ -103,7 +99,7 @@ module kgw_eth_ingress_meter
   logic [TOKEN_W-1:0] tokens3[NUM_BUCKETS];
   logic [TOKEN_W-1:0] tokens4[NUM_BUCKETS];
   logic [WHOLE_W-1:0] cost_whole3;
-  parts_t parts3[NUM_BUCKETS];
+  logic [PART_W-1:0] parts3[NUM_BUCKETS][NUM_ELAPSED_PARTS][NUM_RATE_PARTS];
   logic [WHOLE_W-1:0] cap3[NUM_BUCKETS];
   logic [WHOLE_W-1:0] cap4[NUM_BUCKETS];
   logic [HALF_W-1:0] low_product4[NUM_BUCKETS];
@@ -273,12 +269,15 @@ module kgw_eth_ingress_meter
     logic [DIFFERENCE_W-1:0] to_cost;
     logic full;
 
-    // Form the four partial products
+    // Form the eight partial products
     always_ff @(posedge clk) begin
-      parts3[bucket].low_low <= elapsed2[ELAPSED_LOW_W-1:0] * rate2[bucket][RATE_LOW_W-1:0];
-      parts3[bucket].low_high <= elapsed2[ELAPSED_LOW_W-1:0] * rate2[bucket][RATE_W-1:RATE_LOW_W];
-      parts3[bucket].high_low <= elapsed2[TIME_W-1:ELAPSED_LOW_W] * rate2[bucket][RATE_LOW_W-1:0];
-      parts3[bucket].high_high <= elapsed2[TIME_W-1:ELAPSED_LOW_W] * rate2[bucket][RATE_W-1:RATE_LOW_W];
+      for (int elapsed_part = 0; elapsed_part < NUM_ELAPSED_PARTS; elapsed_part++) begin
+        for (int rate_part = 0; rate_part < NUM_RATE_PARTS; rate_part++) begin
+          parts3[bucket][elapsed_part][rate_part]
+              <= PART_W'(elapsed2[elapsed_part*ELAPSED_PART_W+:ELAPSED_PART_W])
+                 * PART_W'(rate2[bucket][rate_part*RATE_PART_W+:RATE_PART_W]);
+        end
+      end
       cap3[bucket] <= scale_bytes_whole(burst2[bucket]);
     end
 
@@ -286,9 +285,19 @@ module kgw_eth_ingress_meter
     // distances to the cap and to the cost
     always_ff @(posedge clk) begin
       logic [HALF_W-1:0] low_product;
-      low_product = HALF_W'(parts3[bucket].low_low) + (HALF_W'(parts3[bucket].low_high) << RATE_LOW_W);
+      logic [HALF_W-1:0] high_product;
+      low_product = '0;
+      high_product = '0;
+      for (int elapsed_part = 0; elapsed_part < HALF_PARTS; elapsed_part++) begin
+        for (int rate_part = 0; rate_part < NUM_RATE_PARTS; rate_part++) begin
+          low_product = low_product + (HALF_W'(parts3[bucket][elapsed_part][rate_part])
+                                       << (elapsed_part * ELAPSED_PART_W + rate_part * RATE_PART_W));
+          high_product = high_product + (HALF_W'(parts3[bucket][elapsed_part+HALF_PARTS][rate_part])
+                                         << (elapsed_part * ELAPSED_PART_W + rate_part * RATE_PART_W));
+        end
+      end
       low_product4[bucket] <= low_product;
-      high_product4[bucket] <= HALF_W'(parts3[bucket].high_low) + (HALF_W'(parts3[bucket].high_high) << RATE_LOW_W);
+      high_product4[bucket] <= high_product;
       {fraction_carry4[bucket], fraction4[bucket]} <= (FRACTION_W + 1)'(tokens3[bucket][FRACTION_W-1:0])
                                                       + (FRACTION_W + 1)'(low_product[FRACTION_W-1:0]);
       to_cap4[bucket] <= DIFFERENCE_W'(tokens3[bucket][TOKEN_W-1:FRACTION_W]) - DIFFERENCE_W'(cap3[bucket]);
