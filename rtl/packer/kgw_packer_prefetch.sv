@@ -51,6 +51,7 @@ module kgw_packer_prefetch
   logic [SLOT_W-1:0]  read_slot [NUM_CAN];
   logic [SLOT_W-1:0]  write_slot [NUM_CAN];
   window_entry_t      window [NUM_CAN][WINDOW_DEPTH];
+  window_entry_t      head_q [NUM_CAN];
 
   logic [NUM_CAN-1:0] eligible;
   logic [NUM_CAN-1:0] grant;
@@ -230,11 +231,38 @@ module kgw_packer_prefetch
     end
   end
 
+  // Keep each head in a register that follows its read slot
+  // The register takes the entry that the window will hold at the next read slot, with this
+  // clock's write forwarded, so the heads leave from registers and not from the slot select.
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < NUM_CAN; channel++) begin
+      logic written;
+      logic [SLOT_W-1:0] following_slot;
+      window_entry_t stay_entry;
+      window_entry_t advance_entry;
+      window_entry_t first_entry;
+      written = f2_valid && f2_channel == CAN_CH_W'(channel);
+      following_slot = read_slot[channel] + 1'b1;
+      stay_entry = (written && write_slot[channel] == read_slot[channel]) ? f2_entry
+                                                                          : window[channel][read_slot[channel]];
+      advance_entry = (written && write_slot[channel] == following_slot) ? f2_entry
+                                                                         : window[channel][following_slot];
+      first_entry = (written && write_slot[channel] == '0) ? f2_entry : window[channel][0];
+      if (!rst_n || flush) begin
+        head_q[channel] <= first_entry;
+      end else if (pop[channel]) begin
+        head_q[channel] <= advance_entry;
+      end else begin
+        head_q[channel] <= stay_entry;
+      end
+    end
+  end
+
   // Present the heads
   always_comb begin
     for (int channel = 0; channel < NUM_CAN; channel++) begin
       head_valid[channel] = fill[channel] != '0;
-      head[channel] = window[channel][read_slot[channel]];
+      head[channel] = head_q[channel];
       empty[channel] = snapshot_seen[channel] && remaining[channel] == '0
                        && reserved[channel] == '0;
     end
