@@ -29,23 +29,87 @@ module kgw_time_base
   endfunction
 
   localparam int unsigned HALF_W = LINEAR_W / 2;
+  localparam int unsigned AMOUNT_W = INCREMENT_W + 1;
 
-  // Add a small amount to a 64-bit value as a 32-bit sum and a select of the upper half
+  // Add a small amount to a 64-bit value as a sum of its width and a select of the rest
+  // The rest and the rest plus one both start from the value alone, so the amount only
+  // drives a 9-bit carry chain.
   function automatic logic [LINEAR_W-1:0] add_small(input logic [LINEAR_W-1:0] value,
                                                     input logic [INCREMENT_W:0] amount);
+    logic [AMOUNT_W:0] low;
+    low = {1'b0, value[AMOUNT_W-1:0]} + {1'b0, amount};
+    return {low[AMOUNT_W] ? value[LINEAR_W-1:AMOUNT_W] + 1'b1 : value[LINEAR_W-1:AMOUNT_W],
+            low[AMOUNT_W-1:0]};
+  endfunction
+
+  // Add two 64-bit values as a 32-bit sum and a select of the upper half sums
+  function automatic logic [LINEAR_W-1:0] add_halves(input logic [LINEAR_W-1:0] left,
+                                                     input logic [LINEAR_W-1:0] right);
     logic [HALF_W:0] low;
-    low = {1'b0, value[HALF_W-1:0]} + (HALF_W + 1)'(amount);
-    return {low[HALF_W] ? value[LINEAR_W-1:HALF_W] + 1'b1 : value[LINEAR_W-1:HALF_W],
-            low[HALF_W-1:0]};
+    logic [HALF_W-1:0] high_plain;
+    logic [HALF_W-1:0] high_carried;
+    low = {1'b0, left[HALF_W-1:0]} + {1'b0, right[HALF_W-1:0]};
+    high_plain = left[LINEAR_W-1:HALF_W] + right[LINEAR_W-1:HALF_W];
+    high_carried = left[LINEAR_W-1:HALF_W] + right[LINEAR_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_carried : high_plain, low[HALF_W-1:0]};
+  endfunction
+
+  // Subtract two 64-bit values as a 32-bit difference and a select of the upper half differences
+  function automatic logic [LINEAR_W-1:0] subtract_halves(input logic [LINEAR_W-1:0] left,
+                                                          input logic [LINEAR_W-1:0] right);
+    logic [HALF_W:0] low;
+    logic [HALF_W-1:0] high_plain;
+    logic [HALF_W-1:0] high_borrowed;
+    low = {1'b0, left[HALF_W-1:0]} - {1'b0, right[HALF_W-1:0]};
+    high_plain = left[LINEAR_W-1:HALF_W] - right[LINEAR_W-1:HALF_W];
+    high_borrowed = left[LINEAR_W-1:HALF_W] - right[LINEAR_W-1:HALF_W] - 1'b1;
+    return {low[HALF_W] ? high_borrowed : high_plain, low[HALF_W-1:0]};
+  endfunction
+
+  // Compare two 64-bit values by halves, so that each compare is 32 bits long
+  function automatic logic at_least_halves(input logic [LINEAR_W-1:0] left,
+                                           input logic [LINEAR_W-1:0] right);
+    logic high_above;
+    logic high_equal;
+    logic low_at_least;
+    high_above = left[LINEAR_W-1:HALF_W] > right[LINEAR_W-1:HALF_W];
+    high_equal = left[LINEAR_W-1:HALF_W] == right[LINEAR_W-1:HALF_W];
+    low_at_least = left[HALF_W-1:0] >= right[HALF_W-1:0];
+    return high_above || (high_equal && low_at_least);
+  endfunction
+
+  localparam int unsigned FRAC_HALF_W = FRAC_W / 2;
+
+  // Add two fractions with the carry out on top, as a 16-bit sum and a select of the upper half
+  function automatic logic [FRAC_W:0] add_fractions(input logic [FRAC_W-1:0] left,
+                                                    input logic [FRAC_W-1:0] right);
+    logic [FRAC_HALF_W:0] low;
+    logic [FRAC_W-FRAC_HALF_W:0] high_plain;
+    logic [FRAC_W-FRAC_HALF_W:0] high_carried;
+    low = {1'b0, left[FRAC_HALF_W-1:0]} + {1'b0, right[FRAC_HALF_W-1:0]};
+    high_plain = {1'b0, left[FRAC_W-1:FRAC_HALF_W]} + {1'b0, right[FRAC_W-1:FRAC_HALF_W]};
+    high_carried = {1'b0, left[FRAC_W-1:FRAC_HALF_W]} + {1'b0, right[FRAC_W-1:FRAC_HALF_W]} + 1'b1;
+    return {low[FRAC_HALF_W] ? high_carried : high_plain, low[FRAC_HALF_W-1:0]};
   endfunction
 
   // Subtract a small amount from a 64-bit value, with the borrow out on top
   function automatic logic [LINEAR_W:0] subtract_small(input logic [LINEAR_W-1:0] value,
                                                        input logic [INCREMENT_W:0] amount);
-    logic [HALF_W:0] low;
-    low = {1'b0, value[HALF_W-1:0]} - (HALF_W + 1)'(amount);
-    return {low[HALF_W] ? {1'b0, value[LINEAR_W-1:HALF_W]} - 1'b1 : {1'b0, value[LINEAR_W-1:HALF_W]},
-            low[HALF_W-1:0]};
+    logic [AMOUNT_W:0] low;
+    low = {1'b0, value[AMOUNT_W-1:0]} - {1'b0, amount};
+    return {low[AMOUNT_W] ? {1'b0, value[LINEAR_W-1:AMOUNT_W]} - 1'b1
+                          : {1'b0, value[LINEAR_W-1:AMOUNT_W]},
+            low[AMOUNT_W-1:0]};
+  endfunction
+
+  // Add a small amount to a signed nanoseconds sum in the same way
+  function automatic logic [NANOS_SUM_W-1:0] add_small_nanos(input logic [NANOS_SUM_W-1:0] value,
+                                                             input logic [INCREMENT_W-1:0] amount);
+    logic [INCREMENT_W:0] low;
+    low = {1'b0, value[INCREMENT_W-1:0]} + {1'b0, amount};
+    return {low[INCREMENT_W] ? value[NANOS_SUM_W-1:INCREMENT_W] + 1'b1
+                             : value[NANOS_SUM_W-1:INCREMENT_W],
+            low[INCREMENT_W-1:0]};
   endfunction
 
   // Time state
@@ -95,6 +159,7 @@ module kgw_time_base
   logic [INCREMENT_W:0] amount_kept[NUM_CARRIES];
   logic [INCREMENT_W:0] amount_written[NUM_CARRIES];
   logic signed [NANOS_SUM_W-1:0] step_nanos_add_q[NUM_CARRIES][NUM_WRAPS];
+  logic signed [NANOS_SUM_W-1:0] step_nanos_base[NUM_CARRIES][NUM_WRAPS];
   logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS+1];
   logic [SECONDS_HIGH_W-1:0] step_seconds_high_up_q[NUM_WRAPS+1];
   logic [LINEAR_W-1:0] step_linear_add_q[NUM_CARRIES];
@@ -119,6 +184,10 @@ module kgw_time_base
   logic monotonic_carry;
   logic [FRAC_W-1:0] monotonic_fraction_sum;
   logic [FRAC_W:0] fraction_carry_sum_q;
+  logic [FRAC_W:0] fraction_sum_kept;
+  logic [FRAC_W:0] fraction_sum_staged;
+  logic [FRAC_W:0] monotonic_sum_kept;
+  logic [FRAC_W:0] monotonic_sum_staged;
   logic [FRAC_W:0] monotonic_carry_sum_q;
   logic [LINEAR_W-1:0] linear_plain[NUM_CARRIES];
   logic [NANOS_W:0] nanos_plain[NUM_CARRIES];
@@ -126,6 +195,7 @@ module kgw_time_base
   logic [WINDOW_W:0] nanos_window_sum[NUM_CARRIES];
   logic nanos_wrap[NUM_CARRIES];
   logic [WINDOW_HIGH_W-1:0] window_next;
+  logic [WINDOW_HIGH_W-1:0] window_up;
   logic window_above_next[NUM_WRAPS];
   logic window_at_next[NUM_WRAPS];
   logic window_just_below_next[NUM_WRAPS];
@@ -328,6 +398,15 @@ module kgw_time_base
     end
   end
 
+  // Sum the parts of each nanoseconds step that do not depend on the increment
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIES; c++) begin
+      for (int w = 0; w < NUM_WRAPS; w++) begin
+        step_nanos_base[c][w] = step_nanos_signed + NANOS_SUM_W'(c) - wrap_amount(w);
+      end
+    end
+  end
+
   // Form the 64-bit constants for the kept and the written increment apart, so the register
   // decode only picks between them and the upper halves carry no late bit.
   always_comb begin
@@ -350,8 +429,7 @@ module kgw_time_base
         set_base_q[c] <= LINEAR_W'(subtract_small(set_linear_q, amount_kept[c]));
       end
       for (int w = 0; w < NUM_WRAPS; w++) begin
-        step_nanos_add_q[c][w] <= NANOS_SUM_W'(increment_ns_load) + NANOS_SUM_W'(c)
-                                  + step_nanos_signed - wrap_amount(w);
+        step_nanos_add_q[c][w] <= add_small_nanos(step_nanos_base[c][w], increment_ns_load);
       end
     end
     for (int w = 0; w <= NUM_WRAPS; w++) begin
@@ -366,6 +444,13 @@ module kgw_time_base
   assign {carry, fraction_sum} = fraction_carry_sum_q;
   assign {monotonic_carry, monotonic_fraction_sum} = monotonic_carry_sum_q;
 
+  always_comb begin
+    fraction_sum_kept = add_fractions(fraction_sum, increment_fraction);
+    fraction_sum_staged = add_fractions(fraction_sum, fraction_staged);
+    monotonic_sum_kept = add_fractions(monotonic_fraction_sum, increment_fraction);
+    monotonic_sum_staged = add_fractions(monotonic_fraction_sum, fraction_staged);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fraction_carry_sum_q <= '0;
@@ -374,15 +459,11 @@ module kgw_time_base
       if (apply_set) begin
         fraction_carry_sum_q <= {1'b0, write_increment ? fraction_staged : increment_fraction};
       end else if (write_increment) begin
-        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, fraction_staged};
+        fraction_carry_sum_q <= fraction_sum_staged;
       end else begin
-        fraction_carry_sum_q <= {1'b0, fraction_sum} + {1'b0, increment_fraction};
+        fraction_carry_sum_q <= fraction_sum_kept;
       end
-      if (write_increment) begin
-        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, fraction_staged};
-      end else begin
-        monotonic_carry_sum_q <= {1'b0, monotonic_fraction_sum} + {1'b0, increment_fraction};
-      end
+      monotonic_carry_sum_q <= write_increment ? monotonic_sum_staged : monotonic_sum_kept;
     end
   end
 
@@ -424,18 +505,23 @@ module kgw_time_base
   end
 
   // Both carry cases in parallel, picked late by the carry
+  // Below the last window the byte's carry goes into the window, and the last window wraps
+  // instead, so the window plus one never overflows where it is used.
+  assign window_up = nanos_q[NANOS_W-1:WINDOW_W] + 1'b1;
+
   always_comb begin
     for (int c = 0; c < NUM_CARRIES; c++) begin
       logic [INCREMENT_W:0] increment;
       increment = (c == 0) ? {1'b0, increment_ns} : increment_plus_one_q;
-      linear_plain[c] = linear_q + LINEAR_W'(increment);
-      nanos_plain[c] = {1'b0, nanos_q} + (NANOS_W + 1)'(increment);
+      linear_plain[c] = add_small(linear_q, increment);
       nanos_window_sum[c] = {1'b0, nanos_q[WINDOW_W-1:0]} + increment;
+      nanos_plain[c] = {1'b0, nanos_window_sum[c][WINDOW_W] ? window_up : nanos_q[NANOS_W-1:WINDOW_W],
+                        nanos_window_sum[c][WINDOW_W-1:0]};
       nanos_wrap[c] = nanos_in_last_window && nanos_window_sum[c][WINDOW_W];
-      linear_stepped[c] = linear_q + step_linear_add_q[c];
+      linear_stepped[c] = add_halves(linear_q, step_linear_add_q[c]);
       step_reached[c] = step_threshold_q[c][LINEAR_W]
-                        || linear_q >= step_threshold_q[c][LINEAR_W-1:0];
-      set_offset[c] = set_base_q[c] - linear_q;
+                        || at_least_halves(linear_q, step_threshold_q[c][LINEAR_W-1:0]);
+      set_offset[c] = subtract_halves(set_base_q[c], linear_q);
       for (int w = 0; w < NUM_WRAPS; w++) begin
         nanos_stepped[c][w] = nanos_q + step_nanos_add_q[c][w][NANOS_W-1:0];
         window_low_reached[c][w] = nanos_window_sum[c][WINDOW_W-1:0] >= step_bound_low_q[w];

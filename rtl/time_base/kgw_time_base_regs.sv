@@ -162,7 +162,8 @@ module kgw_time_base_regs
   end
 
   // Flag the writes that start datapath work
-  assign write_increment = csr_accept && csr_write && write_ok && csr_addr == REG_INCREMENT_NS;
+  // An increment write is always taken, so its flag leaves out the write check to stay short.
+  assign write_increment = csr_accept && csr_write && csr_addr == REG_INCREMENT_NS;
   assign increment_written = csr_wdata[INCREMENT_W-1:0];
   assign command_set = csr_accept && csr_write && write_ok && csr_addr == REG_TIME_COMMAND
                        && csr_wdata == COMMAND_SET;
