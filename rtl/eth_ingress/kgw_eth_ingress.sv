@@ -134,7 +134,7 @@ module kgw_eth_ingress
   logic [TABLE_DATA_W-1:0] meter_table_data;
   logic table_refused;
 
-  // Init sweep clears the identification, filter and meter tables
+  // Clear the identification, filter and meter tables after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_count <= '0;
@@ -417,7 +417,7 @@ module kgw_eth_ingress
   logic unused_table_level;
   assign unused_table_level = ^table_level;
 
-  // Only reads are answered by the lookup and the meter, one at a time
+  // Answer table requests, taking read data from the lookup or the meter one read at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_waiting <= 1'b0;
@@ -442,7 +442,7 @@ module kgw_eth_ingress
     end
   end
 
-  // Registers
+  // Answer the register port
   assign csr.req_ready = !csr_answer;
 
   always_ff @(posedge clk) begin

@@ -97,7 +97,8 @@ module kgw_eth_ingress_drain
     .count(job_level)
   );
 
-  // Read one handle per clock while the output queue has room, host cells have room reserved
+  // Read one handle per clock while the output queue has room
+  // Host cells skip that check because their room was reserved when the job was queued.
   assign issue = head_valid && head_job.cells != '0
                  && (head_job.host || (32'(out_level) + 32'(issued)) < OUT_DEPTH);
   assign job_pop = head_valid && (head_job.cells == '0 || (issue && read_index + 1'b1 == head_job.cells));
@@ -166,7 +167,7 @@ module kgw_eth_ingress_drain
     .count(out_level)
   );
 
-  // Accepted frames go to the unpacker on the scheduled lane, the rest are freed
+  // Send accepted frames to the unpacker on the scheduled lane and free the rest
   assign fabric.valid[VC_SCHEDULED] = out_valid && out_head.send;
   assign fabric.flit[VC_SCHEDULED] = '{
     endpoint: SINK_UNPACKER,
@@ -208,7 +209,7 @@ module kgw_eth_ingress_drain
     .count(host_desc_level)
   );
 
-  // Host frames go to the host egress sink on the best-effort lane
+  // Send host frames to the host egress sink on the best-effort lane
   assign fabric.valid[VC_BEST_EFFORT] = host_cell_valid && host_desc_valid;
   assign fabric.flit[VC_BEST_EFFORT] = '{
     endpoint: SINK_HOST_EGRESS,

@@ -78,7 +78,7 @@ module kgw_eth_ingress_lookup
   stream_t hit_stream;
   filter_t written_filter;
 
-  // Table accesses go first unless a lookup needs the filter RAM
+  // Grant table accesses first, unless a lookup needs the filter RAM
   assign grant_table = table_valid && !sweep_valid && !stage2_lookup;
   assign grant_lookup = !sweep_valid && !grant_table && !hold && request_valid != '0;
   assign grant_context = (request_valid == 2'b11) ? !last_context : request_valid[1];
@@ -206,7 +206,7 @@ module kgw_eth_ingress_lookup
   assign sticky_stream = table_index[STREAM_W-1:0];
   assign sticky_value = table_data[FILTER_STICKY_CLOSED_BIT];
 
-  // Compare the four ways, the lowest way wins
+  // Compare the four ways and take the lowest hit
   always_comb begin
     hit = 1'b0;
     hit_stream = '0;
@@ -250,7 +250,7 @@ module kgw_eth_ingress_lookup
     stage3_stream <= stage2_stream;
   end
 
-  // Table read data in the entry layout
+  // Return table read data in the entry layout
   always_ff @(posedge clk) begin
     table_resp_data <= '0;
     if (stage1_read && stage1_filter) begin

@@ -48,7 +48,8 @@ module kgw_eth_ingress_meter
 
   localparam int unsigned STATE_W = $bits(meter_state_t);
 
-  // Refill arithmetic. Caps and costs are whole bytes, so their lower 16 bits are zero.
+  // Refill arithmetic
+  // Caps and costs are whole bytes, and their lower 16 bits are zero.
   localparam int unsigned NUM_BUCKETS = 2;
   localparam int unsigned COMMITTED = 0;
   localparam int unsigned EXCESS = 1;
@@ -115,7 +116,8 @@ module kgw_eth_ingress_meter
   logic [TOKEN_W-1:0] charged[NUM_BUCKETS];
   color_e color;
 
-  // Refuse an index still being computed, the write stage and the last write are forwarded
+  // Refuse an index still being computed
+  // The write stage and the last write are forwarded instead.
   function automatic logic same_index(input logic stage_valid, input logic [7:0] stage_index, input logic [7:0] index);
     return stage_valid && stage_index == index;
   endfunction
@@ -160,7 +162,8 @@ module kgw_eth_ingress_meter
   assign table_ready = grant_table;
   assign frame_ready = grant_frame;
 
-  // Walker refreshes one meter every period so that idle buckets never see a wrapped time
+  // Refresh one meter every period
+  // The walk keeps an idle bucket from seeing a wrapped time.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_timer <= '0;
@@ -233,7 +236,7 @@ module kgw_eth_ingress_meter
     retired_state <= result_state;
   end
 
-  // Measure elapsed time, a negative one counts as zero
+  // Measure the elapsed time, taking a negative one as zero
   always_ff @(posedge clk) begin
     state2 <= selected;
     stamp2 <= time_reached(now, selected.last) ? now : selected.last;
@@ -356,7 +359,7 @@ module kgw_eth_ingress_meter
   assign result_context = stage4.context_index;
   assign result_color = color;
 
-  // Table answers one clock after the charge stage
+  // Answer table reads one clock after the charge stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_resp_valid <= 1'b0;
@@ -375,7 +378,7 @@ module kgw_eth_ingress_meter
     end
   end
 
-  // Frames in flight, for the commit pause
+  // Flag frames in flight for the commit pause
   assign busy = (stage1.valid && stage1.op == METER_OP_FRAME) || (stage2.valid && stage2.op == METER_OP_FRAME)
                 || (stage3.valid && stage3.op == METER_OP_FRAME) || (stage4.valid && stage4.op == METER_OP_FRAME);
 

@@ -67,7 +67,8 @@ package kgw_eth_ingress_pkg;
 
   localparam int unsigned FILTER_W = $bits(filter_t);
 
-  // Flow meter entry fields, one token is 1/(1000 * 65536) byte
+  // Flow meter entry fields
+  // One token is 1/(1000 * 65536) byte.
   localparam int unsigned RATE_W = 24;
   localparam int unsigned BURST_W = 16;
   localparam int unsigned TOKEN_W = 42;

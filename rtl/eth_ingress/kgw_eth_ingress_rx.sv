@@ -132,7 +132,7 @@ module kgw_eth_ingress_rx
   assign tracked_now = first_beat ? new_frame_tracked : current_tracked;
   assign current_tag = first_beat ? !receive_tag : receive_tag;
 
-  // Bytes on the last beat
+  // Count the bytes on the last beat
   always_comb begin
     last_bytes = '0;
     for (int lane = 0; lane < 4; lane++) begin
@@ -322,7 +322,7 @@ module kgw_eth_ingress_rx
     .wr_data(alloc_resp_handle)
   );
 
-  // Staging ring
+  // Advance the staging ring pointers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       push_ptr <= '0;
@@ -357,7 +357,7 @@ module kgw_eth_ingress_rx
     end
   end
 
-  // Frame bookkeeping, two frames per context at most
+  // Track the frames, at most two per context
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       receive_tag <= 1'b1;

@@ -154,7 +154,8 @@ module kgw_eth_ingress_verdict
     end
   end
 
-  // Sticky close, a table write in the same clock wins
+  // Set the sticky close of a stream
+  // A table write in the same clock as a close wins.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sticky_closed <= '0;
@@ -170,7 +171,7 @@ module kgw_eth_ingress_verdict
     end
   end
 
-  // Meter requests, alternating between contexts
+  // Alternate the meter requests between the contexts
   assign meter_pick = (step[0] == STEP_METER && step[1] == STEP_METER) ? !meter_last : step[1] == STEP_METER;
   assign meter_valid = step[meter_pick] == STEP_METER;
   assign meter_context = meter_pick;
@@ -260,7 +261,7 @@ module kgw_eth_ingress_verdict
     assign in_flight[index] = step[index] != STEP_IDLE;
   end
 
-  // Retire one frame at a time: the job first, then its events
+  // Retire one frame at a time, the job first and then its events
   assign retire_pick = (step[0] == STEP_DONE && step[1] == STEP_DONE) ? !retire_last : step[1] == STEP_DONE;
 
   // A passing frame that is no container goes to the host if its pending list has room
