@@ -48,25 +48,22 @@ module kgw_eth_ingress_meter
 
   localparam int unsigned STATE_W = $bits(meter_state_t);
 
-  // Refill arithmetic. Caps and costs are whole bytes, so their lower 16 bits are zero.
+  // Refill arithmetic
+  // Caps and costs are whole bytes, and their lower 16 bits are zero.
   localparam int unsigned NUM_BUCKETS = 2;
   localparam int unsigned COMMITTED = 0;
   localparam int unsigned EXCESS = 1;
-  localparam int unsigned RATE_LOW_W = RATE_W / 2;
+  localparam int unsigned NUM_RATE_PARTS = 2;
+  localparam int unsigned RATE_PART_W = RATE_W / NUM_RATE_PARTS;
+  localparam int unsigned NUM_ELAPSED_PARTS = 4;
+  localparam int unsigned ELAPSED_PART_W = TIME_W / NUM_ELAPSED_PARTS;
+  localparam int unsigned HALF_PARTS = NUM_ELAPSED_PARTS / 2;
   localparam int unsigned ELAPSED_LOW_W = TIME_W / 2;
-  localparam int unsigned PART_W = RATE_LOW_W + ELAPSED_LOW_W;
+  localparam int unsigned PART_W = RATE_PART_W + ELAPSED_PART_W;
   localparam int unsigned HALF_W = RATE_W + ELAPSED_LOW_W;
   localparam int unsigned FRACTION_W = TOKEN_FRACTION_W;
   localparam int unsigned WHOLE_W = TOKEN_W - FRACTION_W;
   localparam int unsigned DIFFERENCE_W = WHOLE_W + 2;
-
-  // Products of the elapsed time halves by the rate halves
-  typedef struct packed {
-    logic [PART_W-1:0] low_low;
-    logic [PART_W-1:0] low_high;
-    logic [PART_W-1:0] high_low;
-    logic [PART_W-1:0] high_high;
-  } parts_t;
 
   op_t admit;
   op_t stage1;
@@ -103,7 +100,7 @@ module kgw_eth_ingress_meter
   logic [TOKEN_W-1:0] tokens3[NUM_BUCKETS];
   logic [TOKEN_W-1:0] tokens4[NUM_BUCKETS];
   logic [WHOLE_W-1:0] cost_whole3;
-  parts_t parts3[NUM_BUCKETS];
+  logic [PART_W-1:0] parts3[NUM_BUCKETS][NUM_ELAPSED_PARTS][NUM_RATE_PARTS];
   logic [WHOLE_W-1:0] cap3[NUM_BUCKETS];
   logic [WHOLE_W-1:0] cap4[NUM_BUCKETS];
   logic [HALF_W-1:0] low_product4[NUM_BUCKETS];
@@ -119,7 +116,8 @@ module kgw_eth_ingress_meter
   logic [TOKEN_W-1:0] charged[NUM_BUCKETS];
   color_e color;
 
-  // Refuse an index still being computed, the write stage and the last write are forwarded
+  // Refuse an index still being computed
+  // The write stage and the last write are forwarded instead.
   function automatic logic same_index(input logic stage_valid, input logic [7:0] stage_index, input logic [7:0] index);
     return stage_valid && stage_index == index;
   endfunction
@@ -164,7 +162,8 @@ module kgw_eth_ingress_meter
   assign table_ready = grant_table;
   assign frame_ready = grant_frame;
 
-  // Walker refreshes one meter every period so that idle buckets never see a wrapped time
+  // Refresh one meter every period
+  // The walk keeps an idle bucket from seeing a wrapped time.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_timer <= '0;
@@ -237,7 +236,7 @@ module kgw_eth_ingress_meter
     retired_state <= result_state;
   end
 
-  // Measure elapsed time, a negative one counts as zero
+  // Measure the elapsed time, taking a negative one as zero
   always_ff @(posedge clk) begin
     state2 <= selected;
     stamp2 <= time_reached(now, selected.last) ? now : selected.last;
@@ -273,12 +272,15 @@ module kgw_eth_ingress_meter
     logic [DIFFERENCE_W-1:0] to_cost;
     logic full;
 
-    // Form the four partial products
+    // Form the eight partial products
     always_ff @(posedge clk) begin
-      parts3[bucket].low_low <= elapsed2[ELAPSED_LOW_W-1:0] * rate2[bucket][RATE_LOW_W-1:0];
-      parts3[bucket].low_high <= elapsed2[ELAPSED_LOW_W-1:0] * rate2[bucket][RATE_W-1:RATE_LOW_W];
-      parts3[bucket].high_low <= elapsed2[TIME_W-1:ELAPSED_LOW_W] * rate2[bucket][RATE_LOW_W-1:0];
-      parts3[bucket].high_high <= elapsed2[TIME_W-1:ELAPSED_LOW_W] * rate2[bucket][RATE_W-1:RATE_LOW_W];
+      for (int elapsed_part = 0; elapsed_part < NUM_ELAPSED_PARTS; elapsed_part++) begin
+        for (int rate_part = 0; rate_part < NUM_RATE_PARTS; rate_part++) begin
+          parts3[bucket][elapsed_part][rate_part]
+              <= PART_W'(elapsed2[elapsed_part*ELAPSED_PART_W+:ELAPSED_PART_W])
+                 * PART_W'(rate2[bucket][rate_part*RATE_PART_W+:RATE_PART_W]);
+        end
+      end
       cap3[bucket] <= scale_bytes_whole(burst2[bucket]);
     end
 
@@ -286,9 +288,19 @@ module kgw_eth_ingress_meter
     // distances to the cap and to the cost
     always_ff @(posedge clk) begin
       logic [HALF_W-1:0] low_product;
-      low_product = HALF_W'(parts3[bucket].low_low) + (HALF_W'(parts3[bucket].low_high) << RATE_LOW_W);
+      logic [HALF_W-1:0] high_product;
+      low_product = '0;
+      high_product = '0;
+      for (int elapsed_part = 0; elapsed_part < HALF_PARTS; elapsed_part++) begin
+        for (int rate_part = 0; rate_part < NUM_RATE_PARTS; rate_part++) begin
+          low_product = low_product + (HALF_W'(parts3[bucket][elapsed_part][rate_part])
+                                       << (elapsed_part * ELAPSED_PART_W + rate_part * RATE_PART_W));
+          high_product = high_product + (HALF_W'(parts3[bucket][elapsed_part+HALF_PARTS][rate_part])
+                                         << (elapsed_part * ELAPSED_PART_W + rate_part * RATE_PART_W));
+        end
+      end
       low_product4[bucket] <= low_product;
-      high_product4[bucket] <= HALF_W'(parts3[bucket].high_low) + (HALF_W'(parts3[bucket].high_high) << RATE_LOW_W);
+      high_product4[bucket] <= high_product;
       {fraction_carry4[bucket], fraction4[bucket]} <= (FRACTION_W + 1)'(tokens3[bucket][FRACTION_W-1:0])
                                                       + (FRACTION_W + 1)'(low_product[FRACTION_W-1:0]);
       to_cap4[bucket] <= DIFFERENCE_W'(tokens3[bucket][TOKEN_W-1:FRACTION_W]) - DIFFERENCE_W'(cap3[bucket]);
@@ -347,7 +359,7 @@ module kgw_eth_ingress_meter
   assign result_context = stage4.context_index;
   assign result_color = color;
 
-  // Table answers one clock after the charge stage
+  // Answer table reads one clock after the charge stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_resp_valid <= 1'b0;
@@ -366,7 +378,7 @@ module kgw_eth_ingress_meter
     end
   end
 
-  // Frames in flight, for the commit pause
+  // Flag frames in flight for the commit pause
   assign busy = (stage1.valid && stage1.op == METER_OP_FRAME) || (stage2.valid && stage2.op == METER_OP_FRAME)
                 || (stage3.valid && stage3.op == METER_OP_FRAME) || (stage4.valid && stage4.op == METER_OP_FRAME);
 
