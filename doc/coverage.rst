@@ -30,11 +30,11 @@ The report names each test whose database was counted, with the outcome of
 its last run.
 
 The counts are taken from the builds that run the tests rather than from a
-second run, because coverage made no difference to the tests' CPU time beyond
-the spread between runs (within 5 % for ``top/rx_path``), while a second run
-would repeat every build and every test. A build with coverage takes about a
-fifth more CPU time than one without (the README's results table gives the
-figures). Only the RTL is instrumented, which keeps that cost down.
+second run, which would repeat every build and every test. Coverage changes
+a test's CPU time by no more than the spread between runs (``top/rx_path``
+took 241.3 s without coverage and 254.0 s with it), and a build with coverage
+takes about a fifth more CPU time than one without (the FRER testbench 55.2 s
+against 67.6 s). Only the RTL is instrumented, which keeps that cost down.
 
 Exclusions
 ----------
@@ -253,34 +253,18 @@ The scoreboard counts a container offered before its container time, and
 of its class and still waited. The test ``built_early`` makes that case in
 each of its 4 cycles (class 7 open from 40 to 55 us and from 60 to 80 us, a
 slot at 60 us, a lead of 10 us) and fails on any offer before the container
-time.
-The other transmit tests count such offers without failing on them, because
-they have not been run with that count as an error.
+time. The other transmit tests count such offers without failing on them,
+because they have not been run with that count as an error.
 
-``c_same_id_held`` was first not reached in ``can_same_id_mix`` for two
-reasons. The test placed one frame of ID 0x123 among the 32 queued records,
-so the queue's same-ID rule had already raised each later copy's launch time
-before it reached the backlog, and the filter had nothing to hold. The
-condition also took the ID from the filter entry's first key, which in that
-test is often ID 0x055 of the same hash. The test now places 0x123 only past
-the queued records, and the condition looks for a backlog frame of the
-frame's own ID that launches later. ``c_give_back_while_held`` counted zero
-because every frame of ``can_backlog_abort`` launched together, and an entry
-is given back only for an earlier list. That test now first puts a frame due
-in 30 us into the controller behind a node that holds the bus, and three
-frames launching 300 us after the container into the queue, which are given
-back while the frame waits.
-
-In the whole test command, ``c_other_link_passed`` counted 5,
-``c_limit_drop_beside_delivery`` 68 and ``c_launch_kept_over_step`` 3. In
-single runs of the changed tests, ``c_same_id_held`` counted 3 in
-``can_same_id_mix`` (the local forward and the copies of streams 84 and 85),
-``c_give_back_while_held`` 1 in ``can_backlog_abort`` (the three entries are
-given back in one clock) and ``c_built_in_earlier_window`` 4 in
-``built_early``. Each of the three counted zero in the other tests run with
-them (``smoke``, ``irq_sources`` and the other two). Over the whole test
-command they counted 3, 1 and 1,020, because containers of other transmit
-tests also wait after a build in an earlier window of their class.
+Two points need a test of their own. ``can_same_id_mix`` reaches
+``c_same_id_held`` by placing frames of ID 0x123 only past the 32 queued
+records, so that the queue's same-ID rule has not already raised their
+launch times, and the condition looks for a backlog frame of the frame's own
+ID that launches later. ``can_backlog_abort`` reaches
+``c_give_back_while_held`` by putting a frame due in 30 us into the
+controller behind a node that holds the bus, and then three frames launching
+300 us after the container into the queue, which are given back while the
+frame waits.
 
 ``dv/coverage_known.tsv`` lists the cover points that no test reaches yet,
 each with its reason. ``make coverage`` reports a listed point with a count of

@@ -91,7 +91,7 @@ that covers it, or says that none does yet.
      - High
      - Every receive input resynchronizes on a frame boundary, and CAN
        transmit handovers carry a tag that is checked.
-     - ``can_ingress/reset_resync``, ``can_egress/stale_after_reset``, ``egress_sched/reset_mid_frame``, top ``reset_traffic`` and ``rx_reset``; the top-level host test ``host_reset`` has not passed yet
+     - ``can_ingress/reset_resync``, ``can_egress/stale_after_reset``, ``egress_sched/reset_mid_frame``, top ``reset_traffic``, ``rx_reset`` and ``host_reset``
    * - 11
      - A lowered reservation returns reserved cells to the shared pool,
        which then over-counts.
@@ -130,7 +130,7 @@ that covers it, or says that none does yet.
      - Medium
      - Top-level tests share one build and run in parallel, and the mutant
        units get their own testbenches.
-     - The CI time and simulation speed in the README
+     - The run times of the test command (README, Measured results)
    * - 17
      - A blocked CAN bus fills the one local-forwarding account, so
        forwarding between two healthy buses stops.
@@ -144,14 +144,14 @@ that covers it, or says that none does yet.
      - High
      - A maximum frame length per traffic class, checked at enqueue and at
        the queue head after a gate-list swap.
-     - ``egress_sched/oversize``, top ``oversize`` (by maximum length; a frame within it but longer than every window still blocks its class, a known issue)
+     - ``egress_sched/oversize``, top ``oversize`` (by maximum length) and ``oversize_window`` (a frame within it but longer than every window of its class)
    * - 19
      - A forward time step makes FRER reset a stream and accept a duplicate,
        and makes fresh CAN records look expired.
      - High
      - Timeouts, refills and ages use a free-running count that is never
        stepped.
-     - ``packer/aging_expiry`` and ``frer/wrap_outage`` measure on the never-stepped count; top ``time_forward`` and ``time_step`` apply a forward step during traffic
+     - ``packer/aging_expiry`` and ``frer/wrap_outage`` (on the never-stepped count), top ``time_forward`` and ``time_step`` (a forward step during traffic)
    * - 20
      - A container built a lead early leaves in the previous window of its
        class.

@@ -34,48 +34,17 @@ property, an undecided induction, a time-out, an elaboration error or a
 missing tool all fail the task. Each task leaves its log in
 ``build/UNIT/formal/TASK.log`` and its work folder beside it, with a trace
 (``engine_0/trace*.vcd``) for a failure. A cover task writes its witnesses
-only as ``engine_0/trace*.yw``, because writing them as VCD took most of
-its time (``buf_mgr.reach`` 78 s with VCD and 15 s without,
-``can_egress.backlog_reach`` 144 s and 12 s). ``make properties`` leaves one log
-per test in ``build/properties/`` and ends with a line that counts the passed
-and failed tests. The simulator and its options are set in ``tools/``.
+only as ``engine_0/trace*.yw``, because writing them as VCD took most of its
+time (``buf_mgr.reach`` took 78 s with VCD and 15 s without). ``make
+properties`` leaves one log per test in ``build/properties/`` and ends with a
+line that counts the passed and failed tests. The simulator and its options
+are set in ``tools/``.
 
-On one core, ``make formal`` took 12 minutes 15 seconds (12 minutes 12
-seconds of processor time): the 19 proof tasks one after the other, then
-the 75 tests of ``make properties``. An earlier run, before the hold and
-give-back tasks, took 12 minutes 57 seconds (9 minutes 48 seconds of
-processor time) on a core that other jobs shared. The longest tasks
-were ``egress_sched.express`` (124 s), ``cell_fabric.ownership`` (80 s) and
-``buf_mgr.reach`` (78 s, most of it writing the traces). An earlier run of
-the ten tasks of the cell fabric, FRER recovery and the buffer manager on
-three cores took 7 minutes 54 seconds with the 55 tests of that time.
-
-The times of the egress scheduler and CAN egress tasks depend strongly on
-the load of the machine. In the same run they took 3 minutes 24 seconds
-together.
-
-.. list-table:: Times of the egress scheduler and CAN egress tasks in ``make formal``
-   :header-rows: 1
-
-   * - Task
-     - Wall time
-   * - ``egress_sched.express``
-     - 124 s
-   * - ``egress_sched.reach``
-     - 12 s
-   * - ``can_egress.order``
-     - 25 s
-   * - ``can_egress.offer``
-     - 37 s
-   * - ``can_egress.reach``
-     - 6 s
-
-The task ``can_egress.giveback`` came after that run and took 48 s of
-processor time (98 s wall time on a shared core).
-
-Run by ``make -C formal egress_sched.hold_reach egress_sched.hold
-egress_sched.hold_short`` on one core shared with a simulation, the hold
-tasks took 4 s, 167 s and 114 s of processor time.
+In a four-core run of the test command, the 21 proof tasks took 513 s of
+processor time together. The times of the egress scheduler and CAN egress
+tasks depend strongly on the load of the machine, and the longest of them
+(``egress_sched.hold``, ``egress_sched.express`` and ``can_egress.backlog``)
+each take two minutes or more of processor time on a core of their own.
 
 Sizes
 -----
@@ -294,12 +263,12 @@ compares the answer six clocks later.
 A bounded task checks every state within its depth from reset. At 16 cells
 the first allocation is accepted in clock 23 at the earliest and answered in
 clock 29, so a depth of 36 checks every request sequence of the first eight
-clocks of traffic together with its answers. An induction for these
-tasks was not found: PDR gave no result within 17 minutes for admission and
-within 5 minutes for ownership, and the relation between the account
-pipeline's counters and the model would have to be written out as invariants.
-Ownership is still covered without bound for the free list itself, under the
-counting rule that the admission task checks to its depth.
+clocks of traffic together with its answers. These tasks have no induction.
+PDR gives no result within 17 minutes for admission and within 5 minutes for
+ownership, and an induction would need the relation between the account
+pipeline's counters and the model written out as invariants. Ownership of
+the free list itself is proved without bound, under the counting rule that
+the admission task checks to its depth.
 
 Egress scheduler
 ~~~~~~~~~~~~~~~~
@@ -331,8 +300,8 @@ of each bank). The RAM wrapper and its macros are not part of the proof.
 At depth 12 the restart is in clock 1, the first entry reaches the
 lookahead in clock 4 and an express frame can start from clock 8 on, so
 the check covers the first starts after a restart, about 12 ns of time. It
-says nothing about a cycle end, a configuration change or a time step. In a
-trial a depth of 14 took just over 4 minutes.
+says nothing about a cycle end, a configuration change or a time step. A
+depth of 14 takes just over 4 minutes.
 
 The hold request has a harness of its own
 (``kgw_egress_sched_hold_formal``), cut to what the rule needs: the gate
@@ -423,11 +392,11 @@ argument, and the task does not catch it.
 A depth of 20 lets the harness fill the queue and then give back, remove or
 re-enter entries (each operation takes five clocks), which is about four
 operations after reset. The queue harness alone proves the order across the
-backlog only for the queue's side of it: a frame given back is never ahead
-of a later frame of its key still queued. In the offer
-task the step from depth 19 to depth 20 doubled the time, to 155 seconds,
-and with a queue of 3 entries an induction of the order task by PDR gave no
-result in 10 minutes.
+backlog only for the queue's side of it, so a frame given back is never
+ahead of a later frame of its key still queued. The depth is set by the run
+time. In the offer task the step from depth 19 to depth 20 doubles the time,
+to 155 s, and with a queue of 3 entries an induction of the order task by PDR
+gives no result in 10 minutes.
 
 Channel with its backlog
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -471,10 +440,9 @@ The harness plays the unit around the channel:
   once it has risen, the channel enable is free, and the backlog limit is
   free from 0 to 3 and fixed.
 * Registers without reset start at zero (``setundef -init -zero`` after
-  ``prep``). With free start values the proof ran about twice as slowly.
-  The proof therefore says nothing about a register without reset that the
-  channel reads before it writes it, as the idle queue once did with the
-  DLC of entry 0.
+  ``prep``), because with free start values the proof runs about twice as
+  slowly. The proof therefore says nothing about a register without reset
+  that the channel reads before it writes it.
 
 The harness follows each frame from its table: taken, dropped (in the clock
 of ``event_queue_full``, by the frame being applied), done (in the clock of
@@ -495,11 +463,8 @@ again in step 23, a give-back applied with the backlog at its limit in step
 backlog is offered no earlier than step 24, so the order check of a frame
 that passed through the backlog, a second exchange and a refill after a
 give-back are all beyond this depth. Each step from step 20 on about
-doubles the time. Run alone on one core, ``can_egress.backlog`` took 127 s
-of processor time, about half of it in the last step. In ``make -C formal
-can_egress``, with a simulation build sharing the core, it took 216 s and
-``can_egress.backlog_reach`` 144 s, about 125 s of it writing the three
-traces, and the six CAN egress tasks took 453 s together.
+doubles the time, and ``can_egress.backlog`` takes about 127 s of processor
+time on a core of its own, half of it in the last step.
 
 Assertions in simulation
 ------------------------
