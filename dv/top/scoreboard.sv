@@ -134,6 +134,8 @@ package kgw_scoreboard_pkg;
     int            offer_clocks_max_shared;
     int            offers_checked;
     int            guard_checked;
+    int            guard_overruns;
+    int            slots_missed;
     kgw_tx_frame   last_express[NUM_PORTS];
     ref_container  last_model[NUM_PORTS];
     ref_frame      forwarded[$];
@@ -544,6 +546,7 @@ package kgw_scoreboard_pkg;
       end
       if (next_slot_ns[s] >= 0 && seen.container_time != next_slot_ns[s]) begin
         if (seen.container_time > next_slot_ns[s]) begin
+          slots_missed++;
           error($sformatf("stream %0d missed its slot at %0d ns, next container has time %0d ns", s,
                           next_slot_ns[s], seen.container_time));
         end else begin
@@ -672,6 +675,7 @@ package kgw_scoreboard_pkg;
       // Check the guard band, so that the frame ends on the wire before the gate closes
       guard_checked++;
       if (close_ns >= 0 && frame.offer_ns + wire_ns(frame.data.size(), byte_time) > close_ns) begin
+        guard_overruns++;
         error($sformatf("port %0d container of stream %0d offered at %0d ns runs past the close at %0d ns", p,
                         slot.stream, frame.offer_ns, close_ns));
       end else if (close_ns >= 0 && swap_at(p, close_ns)) begin
@@ -742,12 +746,14 @@ package kgw_scoreboard_pkg;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (!listed[s] || packer.streams[s].port_mask == 0) continue;
         if (next_slot_ns[s] >= 0 && next_slot_ns[s] < deadline_ns) begin
+          slots_missed++;
           error($sformatf("stream %0d: no container for the slot at %0d ns", s, next_slot_ns[s]));
         end
       end
       foreach (slots[key]) begin
         kgw_slot_record slot = slots[key];
         if (slot.seen != slot.mask && slot.container_time < deadline_ns) begin
+          slots_missed++;
           error($sformatf("stream %0d slot %0d ns: copies seen on ports %b, mask %b", slot.stream,
                           slot.container_time, slot.seen, slot.mask));
         end
@@ -783,6 +789,8 @@ package kgw_scoreboard_pkg;
                offers_checked, offer_clocks_max, offer_clocks_max_shared);
       $display("scoreboard: worst CAN-to-container latency %0d ns, %0d records placed by the container",
                latency_max_all_ns, ambiguous_taken);
+      $display("scoreboard: %0d slots missed, %0d of %0d guard bands overrun", slots_missed, guard_overruns,
+               guard_checked);
     endfunction
   endclass
 

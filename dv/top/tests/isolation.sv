@@ -51,6 +51,7 @@ task automatic test_isolation();
   // Latency bound: one cycle plus the programmed lead plus the stated worst-case intake time
   bound = cycle + lead + 1503;
   foreach (conforming[i]) begin
+    longint dropped = 0;
     $display("isolation: stream %0d worst latency %0d ns, bound %0d ns", conforming[i],
              sb.latency_max_ns[conforming[i]], bound);
     if (sb.latency_max_ns[conforming[i]] > bound) begin
@@ -58,8 +59,10 @@ task automatic test_isolation();
                       sb.latency_max_ns[conforming[i]], bound));
     end
     for (int r = DROP_NO_RULE; r <= DROP_EXPIRED; r++) begin
+      dropped += sb.counters.stream_count(conforming[i], r);
       if (sb.counters.stream_count(conforming[i], r) != 0) error($sformatf("isolation: stream %0d dropped frames", conforming[i]));
     end
+    $display("isolation: stream %0d dropped %0d frames", conforming[i], dropped);
   end
   if (sb.counters.channel_count(3, DROP_POLICED) == 0) error("isolation: the babbler was never policed");
   check_counters(streams);
