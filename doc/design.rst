@@ -19,8 +19,8 @@ tables and counters. Every input refuses transfers until the sweep ends, and
 every receive input then waits for a frame boundary.
 
 The time base keeps a PTP view (48-bit seconds, 30-bit nanoseconds and a
-32-bit fraction) and a 64-bit linear nanosecond view. Your servo sets the
-increment added each clock. You arm a step with a target time and a signed
+32-bit fraction) and a 64-bit linear nanosecond view. The host's gPTP servo
+sets the increment added each clock. You arm a step with a target time and a signed
 offset, and it is applied to both views in the clock where the time reaches
 the target. A third count advances with the same increment but is never
 stepped. Ages, timeouts and token refills are measured on it, so a step can
@@ -36,9 +36,9 @@ once by the unit that consumes it. Between them only the ownership of cells
 moves, through the cell fabric. A cell has one owner at any moment. The
 producer owns it from allocation until the sink accepts the flit that
 carries it, and the sink owns it from then until it frees the cell. Where a
-frame goes to several places the producer writes several copies. CAN records are at most three cells and
-containers go to at most two ports, so copies are cheap and no reference
-count is needed.
+frame goes to several places the producer writes several copies. No
+reference count is needed, because a CAN record is at most three cells and a
+container goes to at most two ports.
 
 .. list-table:: Producers and sinks
    :header-rows: 1
@@ -158,11 +158,11 @@ Cell fabric
 -----------
 
 The fabric follows the wormhole virtual-channel router of the reference
-document on a hardware multicore communications API (its router section): a
-flit is one cell handle with head and tail marks, each sink has a four-flit
-buffer per virtual channel, sources hold credits for them, a round-robin
-arbiter per sink virtual channel grants a head flit, and the granted source
-owns that virtual channel until its tail passes. Each sink takes one flit
+document on a hardware multicore communications API (its router section). A
+flit is one cell handle with head and tail marks, and each sink has a
+four-flit buffer per virtual channel for which the sources hold credits. A
+round-robin arbiter per sink virtual channel grants a head flit, and the
+granted source owns that virtual channel until its tail passes. Each sink takes one flit
 per clock with the scheduled channel first, so best-effort traffic never
 blocks scheduled traffic. The head flit carries a 96-bit descriptor with
 everything the sink needs to queue the frame without reading its cells.
@@ -202,9 +202,9 @@ FRER
 
 Sequence generation is a 16-bit counter per stream, read and incremented
 once per container. Recovery follows the vector recovery algorithm of IEEE
-802.1CB, shared by both ports: per stream a recovery sequence number, a
-history of up to 32 bits, a take-any flag and a last-accepted time for the
-reset timeout. A receive context asks for a verdict only for a frame that
+802.1CB and is shared by both ports. Each stream keeps a recovery sequence
+number, a history of up to 32 bits, a take-any flag and a last-accepted time
+for the reset timeout. A receive context asks for a verdict only for a frame that
 passed every other check, and its verdict waits for the reply. An arbiter
 admits one request per clock from the four receive contexts into one
 read-modify-write pipeline, and a duplicate pair arriving in adjacent clocks
@@ -233,8 +233,7 @@ plus the stream's latency, converted once in the first pass to the count
 that is never stepped, so a time step leaves the wait of every copy
 unchanged wherever the copy is. CAN egress keeps a 32-entry queue per
 channel sorted by ID in flops and compares launch times with the
-free-running count. Frames that
-do not fit wait in a backlog of up to eight launch-time lists per channel,
+free-running count. Frames that do not fit wait in a backlog of up to eight launch-time lists per channel,
 chained through the link RAM in their own cells, and a hash filter keeps
 frames of one ID in order between queue and backlog. A queued entry not yet
 due goes back to the backlog when a backlog frame is about to launch, and

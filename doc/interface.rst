@@ -292,8 +292,9 @@ offsets count from the first byte of the destination MAC address.
      - Zero bytes up to a 60-byte frame
 
 A container carries at most 123 records and 1,476 record bytes after its
-40 header bytes, so the longest container frame is 1,516 bytes without FCS. A container without
-records is 60 bytes (84 bytes on the wire with preamble, FCS and gap).
+40 header bytes, so the longest container frame is 1,516 bytes without FCS.
+A container without records is 60 bytes (84 bytes on the wire with preamble,
+FCS and gap).
 
 .. list-table:: CAN record
    :header-rows: 1

@@ -206,8 +206,8 @@ The ``frer`` run has one stream, four contexts, a sequence space of 8 and a
 history length of 2 to 4. The ``frer_two_streams`` run has two streams, two
 contexts, a sequence space of 4, a history length of 2 and no register
 access. Its two contexts and the walker still fill the three stages with
-requests of either stream, which is what it checks: that forwarding never
-takes the state of another stream.
+requests of either stream, and the run checks that forwarding never takes
+the state of another stream.
 
 The FRER model leaves out:
 

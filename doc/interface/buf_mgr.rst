@@ -428,5 +428,5 @@ status registers with the model whenever traffic is idle.
 ``make test`` runs them, and ``python3 dv/run_tests.py --only buf_mgr`` runs
 this unit alone. The sweep length of 2,055 clocks and the sustained rate of one
 allocation and one free per clock were measured by the ``reset_traffic`` and
-``sustained_rate`` tests of ``make test``. No make target synthesizes the unit
-alone yet, so this chapter gives no timing figure.
+``sustained_rate`` tests of ``make test``. The unit's timing after layout is
+given in the synthesis guide (Synthesis, Layout results).

@@ -555,11 +555,3 @@ newest value of its bucket. The tests and their seeds are listed in
 The testbench does not cover a rate change of a profile while its buckets
 are in use, frames of several channels policed on one shared bucket, or an
 intake stamp older than the walker's reach.
-
-The policer's token arithmetic was compared, outside the test suite, with
-its earlier form, in which the seventh stage added the tokens, the gain and
-the negated cap or cost as three operands. Five runs of a million clocks drove
-both with the same random operations on six buckets, random rates and sizes,
-and forward and backward time jumps. All of about 2.7 million bucket writes
-and 0.9 million verdicts matched, about 570,000 of the updates with a gain of
-2\ :sup:`42` tokens or more.

@@ -602,9 +602,5 @@ to 3. In ``commit_writes`` the longest pause of a seed was 50 to 53 clocks
 The model of the testbench was written together with the RTL of this unit,
 so it is not an independent check.
 
-The meter's refill arithmetic was compared, outside the test suite, with its
-earlier form of one stage of 24 x 16-bit products. Five runs of a million
-clocks drove both with the same random frames, refreshes and table writes,
-random rates and sizes, and forward and backward time jumps. All of about
-1.5 million bucket writes and 1.1 million colors matched. The unit is timed only as part of the
-whole design (Synthesis, Results), so this chapter gives no timing figure.
+The unit's timing after layout is given in the synthesis guide (Synthesis,
+Layout results).

@@ -5,7 +5,7 @@ The FRER unit (``kgw_frer``) holds the sequence generator described in the
 FRER sequence generator chapter and the sequence recovery shared by both
 Ethernet ports. Recovery follows the vector recovery algorithm of IEEE
 802.1CB-2017 (clause 7.4.3.4) for every one of the 256 streams. Four receive
-contexts send requests: context 0 and 1 are the express and preemptable
+contexts send requests. Contexts 0 and 1 are the express and preemptable
 receive contexts of port A, and 2 and 3 those of port B. Each request names a
 stream, says whether the frame carried an R-TAG, and gives its sequence
 number. The unit answers with a verdict.

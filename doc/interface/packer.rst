@@ -515,4 +515,5 @@ with ``change_armed`` falling in each of the six clocks from the one in which
 the step shows (``first_change_step``), refused cells, register and table
 access with a commit pause, reset in mid-traffic followed by a record and a register access in the first
 clock after init, and random traffic with back-pressure on every handshake.
-Place and route and sign-off timing at 333 MHz have not been run for this unit.
+The unit's timing after layout is given in the synthesis guide (Synthesis,
+Layout results).
