@@ -457,7 +457,7 @@ The harness plays the unit around the channel:
   less 64 ns plus a free multiple of 64 ns up to 448 ns, so frames arrive
   late, due or up to 24 clocks early.
 * The count starts at 0 and advances by 16 ns a clock, and the look-ahead
-  count is registered from it as the unit does.
+  count is formed from it in the same clock as the unit does.
 * The buffer takes a cell read from the channel's queue or its backlog when
   a free input allows, one a clock, and answers in order one to three clocks
   later (the unit's buffer port answers after three). A header read returns

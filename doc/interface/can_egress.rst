@@ -443,6 +443,10 @@ statistics count and ``LATE_COUNT``.
        row with the status read in every other clock, the backlog never
        over its limit, and a frame arriving at the limit with the queue
        full dropped
+   * - ``exchange_lead``
+     - A full queue and one backlog frame. The give-back comes in the first
+       clock in which the earliest list is at most 4,096 ns ahead of the
+       count of the previous clock
    * - ``backlog_same_id``
      - A frame of one ID arriving while the queue has room and an earlier
        frame of its ID waits in the backlog, with buffer reads held off so

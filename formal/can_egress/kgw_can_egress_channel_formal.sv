@@ -93,8 +93,9 @@ module kgw_can_egress_channel_formal
     end else begin
       now <= now + time_t'(16);
     end
-    now_ahead <= now + EXCHANGE_LEAD_NS;
   end
+
+  assign now_ahead = now + EXCHANGE_LEAD_NS;
 
   // Keep operational high once it has risen, and the limit fixed
   logic operational_before;

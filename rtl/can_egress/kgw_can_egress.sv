@@ -44,13 +44,11 @@ module kgw_can_egress
   localparam int unsigned FREE_SOURCES = 2 * NUM_CAN + 1;
 
   time_t now;
-  time_t now_ahead_q;
+  time_t now_ahead;
   assign now = time_bus.monotonic_ns;
 
-  // Look ahead for the exchange one clock late, which keeps the adder off the compare
-  always_ff @(posedge clk) begin
-    now_ahead_q <= now + EXCHANGE_LEAD_NS;
-  end
+  // Look ahead for the exchange
+  assign now_ahead = now + EXCHANGE_LEAD_NS;
 
   // Init has no sweep
   always_ff @(posedge clk) begin
@@ -208,7 +206,7 @@ module kgw_can_egress
       .operational(operational),
       .enable(channel_enable_q[c]),
       .now(now),
-      .now_ahead(now_ahead_q),
+      .now_ahead(now_ahead),
       .limit(backlog_limit_q[c]),
       .arrive_valid(arrive_valid[c]),
       .arrive_frame(arrival_frame_q),

@@ -672,6 +672,61 @@
     final_checks(1);
   endtask
 
+  // Start an exchange in the first clock whose previous count is within the lead of the earliest list
+  // The count advances by TIME_PER_CLOCK in every clock, so a compare with an older count would start
+  // the give-back one clock later. The samples are taken at the falling edge, where the clock's values
+  // are settled.
+  task automatic test_exchange_lead();
+    localparam int CHANNEL = 3;
+    time_t far_launch;
+    time_t near_launch;
+    time_t count_previous;
+    time_t count_older;
+    int near;
+    int waited;
+    bit started;
+    far_launch = now + 32'd20000;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      void'(make_frame(CHANNEL, 29'(12'h200 + i), 1'b0, 1'b0, 4'd2, far_launch, 0));
+    end
+    while (held_count[CHANNEL] < QUEUE_DEPTH) @(posedge clk);
+    near_launch = now + 32'd9000;
+    near = make_frame(CHANNEL, 29'h080, 1'b0, 1'b0, 4'd2, near_launch, 0);
+    while (!frames[near].arrived) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (time_reached(now + EXCHANGE_LEAD_NS, near_launch)) fail("backlog frame taken inside the exchange lead");
+    $display("[%0d] 32 queued and one frame in the backlog, %0d ns before its launch", cycle, near_launch - now);
+
+    // Find the clock of the give-back
+    @(negedge clk);
+    count_previous = now;
+    count_older = now - TIME_PER_CLOCK;
+    started = 0;
+    waited = 0;
+    while (!started && waited < 5000) begin
+      @(negedge clk);
+      if (u_dut.g_channel[CHANNEL].u_channel.giveback_go) begin
+        started = 1;
+      end else begin
+        count_older = count_previous;
+        count_previous = now;
+        waited++;
+      end
+    end
+    if (!started) fail("no give-back within 5000 clocks");
+    $display("[%0d] give-back with the earliest list %0d ns ahead of the previous count and %0d ns ahead of the one before",
+             cycle, near_launch - count_previous, near_launch - count_older);
+    if (!time_reached(count_previous + EXCHANGE_LEAD_NS, near_launch)) begin
+      fail("give-back before the earliest list came within the lead of the previous count");
+    end
+    if (time_reached(count_older + EXCHANGE_LEAD_NS, near_launch)) begin
+      fail("give-back a clock after the earliest list came within the lead of the previous count");
+    end
+    wait_delivered(QUEUE_DEPTH + 1, 40000);
+    if (handovers[CHANNEL].size() == 0 || handovers[CHANNEL][0] != near) fail("the exchanged frame was not handed over first");
+    final_checks(1);
+  endtask
+
   // Register reset values and refused accesses
   task automatic test_registers();
     logic [31:0] rdata;
@@ -763,6 +818,7 @@
       "backlog_same_id": test_backlog_same_id();
       "giveback_limit": test_giveback_limit();
       "backlog_limit_full": test_backlog_limit_full();
+      "exchange_lead": test_exchange_lead();
       "registers": test_registers();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
