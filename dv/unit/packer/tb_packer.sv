@@ -62,6 +62,7 @@ module tb;
   bit          frer_valid_previous;
   bit          frer_taken_previous;
   int          last_expect [NUM_STREAMS];
+  bit          abandon_next [NUM_STREAMS];
   int          containers_built;
   int          records_taken;
   int          records_expired;
@@ -275,7 +276,14 @@ module tb;
           response.ok = 1'b0;
           response.handle = 0;
           stream = int'(buffer.alloc_account);
-          if (expects.exists(last_expect[stream]) && !expects[last_expect[stream]].abandoned) begin
+          // Hand a refusal in the clock that starts a container to that container, because the
+          // slot model of the same clock edge may run after this block
+          if (frer.req_valid && int'(frer.req_stream) == stream
+              && (!frer_valid_previous || frer_taken_previous)
+              && !(expects.exists(last_expect[stream])
+                   && expects[last_expect[stream]].start_edge == edge_count)) begin
+            abandon_next[stream] = 1;
+          end else if (expects.exists(last_expect[stream]) && !expects[last_expect[stream]].abandoned) begin
             expect_t entry;
             entry = expects[last_expect[stream]];
             entry.abandoned = 1;
@@ -838,6 +846,11 @@ module tb;
     entry.copies_seen = 0;
     entry.abandoned = 0;
     entry.start_edge = start_edge;
+    if (abandon_next[stream]) begin
+      entry.abandoned = 1;
+      expect_stat[STAT_SET_STREAM][stream][DROP_NO_BUFFER]++;
+      abandon_next[stream] = 0;
+    end
     if (fires[stream].size() == 0) begin
       $display("ERROR stream %0d built without a fired slot (edge %0d)", stream, edge_count);
       errors++;
@@ -1388,6 +1401,7 @@ module tb;
     read_latency = 0;
     refuse_allocs = 0;
     refused_count = 0;
+    foreach (abandon_next[stream]) abandon_next[stream] = 0;
     hold_stream = -1;
     next_record_id = 0;
     next_expect_id = 0;
