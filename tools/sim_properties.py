@@ -17,6 +17,7 @@ BUILD = ROOT / "build" / "properties"
 
 def read_tests(unit):
     """Lines of tests.txt are NAME [SEED] [known: reason]; # starts a comment."""
+    unit, _, module = unit.partition(":")
     path = ROOT / "dv" / "unit" / unit / "tests.txt"
     if not path.is_file():
         raise SystemExit(f"properties: {path.relative_to(ROOT)} not found")
@@ -33,17 +34,22 @@ def read_tests(unit):
         if len(words) not in (1, 2) or (len(words) == 2 and not words[1].isdigit()):
             raise SystemExit(f"properties: {path.relative_to(ROOT)}:{number}: cannot read '{line}'")
         seed = int(words[1]) if len(words) == 2 else 1
-        tests.append((unit, words[0], seed, known))
+        tests.append((unit, module, words[0], seed, known))
     return tests
 
 
-def run(simulator, unit, name, seed, timeout):
+def run(simulator, unit, module, name, seed, timeout):
     """Compile and run one test, and judge its log."""
-    log_path = BUILD / f"{unit}_{name}_{seed}.log"
     command = shlex.split(simulator) + [
         "-f", f"dv/unit/{unit}/files.f", "+define+KGW_SIM", "--top", "tb",
         f"+test={name}", f"+seed={seed}",
     ]
+    # Start every instance of the module from random two-state values drawn with the test's seed
+    if module:
+        command += [f"--two-state=random:{seed}", "--two-state-module", module]
+        log_path = BUILD / f"{unit}_{name}_{seed}_random.log"
+    else:
+        log_path = BUILD / f"{unit}_{name}_{seed}.log"
     start = time.time()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -71,38 +77,46 @@ def run(simulator, unit, name, seed, timeout):
         reason = ""
     if reason:
         reason += f", see {log_path.relative_to(ROOT)}"
-    return unit, name, seed, reason, seconds
+    return unit, module, name, seed, reason, seconds
+
+
+def label(unit, module, name):
+    """Name a test, and the module that starts from random values."""
+    return f"{unit}/{name}" + (f" ({module} from random values)" if module else "")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", default="poppy sim", help="simulator command")
     parser.add_argument("--timeout", type=int, default=900, help="seconds allowed per test")
-    parser.add_argument("units", nargs="+", help="unit testbench folders under dv/unit")
+    parser.add_argument("units", nargs="+",
+                        help="unit testbench folders under dv/unit, each as UNIT, or as UNIT:MODULE "
+                             "to start the instances of MODULE from random two-state values")
     args = parser.parse_args()
 
     BUILD.mkdir(parents=True, exist_ok=True)
     tests = []
     for unit in args.units:
         tests += read_tests(unit)
-    runnable = [test for test in tests if test[3] is None]
-    for unit, name, seed, known in tests:
+    runnable = [test for test in tests if test[4] is None]
+    for unit, module, name, seed, known in tests:
         if known is not None:
-            print(f"properties: {unit}/{name} seed {seed} not run, known issue: {known}")
+            print(f"properties: {label(unit, module, name)} seed {seed} not run, known issue: {known}")
 
     workers = max(1, len(os.sched_getaffinity(0)))
     print(f"properties: {len(runnable)} tests of {', '.join(args.units)} on {workers} cores", flush=True)
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run, args.sim, unit, name, seed, args.timeout)
-                   for unit, name, seed, _ in runnable]
+        futures = [pool.submit(run, args.sim, unit, module, name, seed, args.timeout)
+                   for unit, module, name, seed, _ in runnable]
         for future in concurrent.futures.as_completed(futures):
-            unit, name, seed, reason, seconds = future.result()
+            unit, module, name, seed, reason, seconds = future.result()
             if reason:
                 failed += 1
-                print(f"properties: {unit}/{name} seed {seed} FAILED in {seconds:.0f} s: {reason}", flush=True)
+                print(f"properties: {label(unit, module, name)} seed {seed} FAILED in {seconds:.0f} s: {reason}",
+                      flush=True)
             else:
-                print(f"properties: {unit}/{name} seed {seed} passed in {seconds:.0f} s", flush=True)
+                print(f"properties: {label(unit, module, name)} seed {seed} passed in {seconds:.0f} s", flush=True)
     print(f"{len(runnable) - failed} passed, {failed} failed")
     return 1 if failed or not runnable else 0
 

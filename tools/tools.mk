@@ -14,8 +14,9 @@ ELAB_CMD = $(SYNTH_CMD) lint --top $(ELAB_TOP) --rules chip --no-latches \
 # Synthesis flow
 include tools/synth.mk
 
-# Concurrent assertions of the proved properties, run in the four-state simulator on the unit testbenches
-PROPERTY_UNITS ?= frer buf_mgr egress_sched can_egress
+# Concurrent assertions of the proved properties, run in the four-state simulator on the unit testbenches.
+# UNIT:MODULE starts every instance of MODULE from random two-state values instead of X.
+PROPERTY_UNITS ?= frer buf_mgr egress_sched can_egress packer:kgw_packer
 PROPERTY_RUN = python3 tools/sim_properties.py --sim "$(SIM_CMD)" $(PROPERTY_UNITS)
 
 .PHONY: properties
