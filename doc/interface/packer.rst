@@ -496,6 +496,13 @@ it holds, that every valid/ready output holds until taken, that records
 arrive well formed, and that container packets start with a head flit, end with
 a tail flit and are at most 48 cells long.
 
+The cell words, the staged cell and the header cell handles of the container
+builder have no reset. The checker keeps a flag for each of them that is set
+at its first write after reset, and asserts at each read that the flag is
+set. It also asserts that a staged cell takes only words written since the
+cell began and that a header cell is written with a handle granted to the
+current container.
+
 The unit testbench (``dv/unit/packer``) checks every container against a model
 of the queues, the calendar counters and the selection written from this
 document. Its tests cover enqueues in every clock around a slot's snapshot and
@@ -515,4 +522,7 @@ with ``change_armed`` falling in each of the six clocks from the one in which
 the step shows (``first_change_step``), refused cells, register and table
 access with a commit pause, reset in mid-traffic followed by a record and a register access in the first
 clock after init, and random traffic with back-pressure on every handshake.
+``make test`` runs every test from random register values, and
+``make properties`` runs every test again in the four-state simulator with the
+packer started from random two-state values and the checkers bound.
 Place and route and sign-off timing at 333 MHz have not been run for this unit.
