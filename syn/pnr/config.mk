@@ -65,15 +65,6 @@ export PLACE_PINS_ARGS = $(PLACE_PINS_ARGS_$(PNR_UNIT))
 # Hold margin at the fast corner
 export HOLD_SLACK_MARGIN = 10
 
-# Hold repair with a larger buffer budget after the clock tree
-# The short paths from the inputs of the buffer manager and of the packer,
-# whose calendars register the packing lead straight from their ports, need
-# more hold buffers than the flow's own repair adds before it stops.
-HOLD_PORT_UNITS = buf_mgr packer
-ifneq ($(filter $(PNR_UNIT),$(HOLD_PORT_UNITS)),)
-export POST_CTS_TCL = $(abspath $(PNR_CONFIG_DIR)/hold_ports.tcl)
-endif
-
 # Sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_CONFIG_DIR)/signoff.tcl)
 

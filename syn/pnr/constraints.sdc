@@ -6,21 +6,38 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port budget
 # The logic outside a unit takes at most 40 % of the period on every port, as at
-# the ports of the block. The minimum of 50 ps stands for the shortest outside
-# path and is what the hold check at the fast corner sees.
+# the ports of the block.
 set outside_max [expr {0.4 * $clock_period}]
-set outside_min 50.0
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set data_outputs [all_outputs]
 
-# Input delays
+# Input and output delays
 set_input_delay -clock clk -max $outside_max $data_inputs
-set_input_delay -clock clk -min $outside_min $data_inputs
-
-# Output delays
 set_output_delay -clock clk -max $outside_max $data_outputs
-set_output_delay -clock clk -min $outside_min $data_outputs
+
+# Hold budget of a register on the same clock tree
+# Inside kgw_top every unit port is driven or captured by a register on the
+# same clock tree as the unit's own registers. The minimum delays therefore
+# count from the clock at one of the unit's own flip-flops, which is the ideal
+# edge before the clock tree and the tree's insertion delay at each corner
+# after it. An input arrives one clock to Q after that clock and an output must
+# hold one hold time past it (DFFHQNx1 at the fast corner). Synthesis times no
+# hold, so it keeps the ideal edge.
+set tree_clock_to_q 34.0
+set tree_hold 14.0
+set tree_register {}
+if {!([info exists pre_placement_timing] && $pre_placement_timing)} {
+  set tree_register [lindex [get_pins -quiet -filter "name == CLK" \
+    [all_registers -edge_triggered -clock_pins]] 0]
+}
+if {[llength $tree_register] > 0} {
+  set_input_delay -clock clk -min $tree_clock_to_q -reference_pin $tree_register $data_inputs
+  set_output_delay -clock clk -min [expr {-$tree_hold}] -reference_pin $tree_register $data_outputs
+} else {
+  set_input_delay -clock clk -min $tree_clock_to_q $data_inputs
+  set_output_delay -clock clk -min [expr {-$tree_hold}] $data_outputs
+}
 
 # Inputs driven by registers of the top
 # In kgw_top the time bus comes straight from the time base's registers and
