@@ -318,6 +318,8 @@ module kgw_buf_mgr_formal
       reserved_next = reserved_usage;
       shared_next = shared_usage;
       free_next = free_cells;
+
+      // Count the grant
       if (grant_reserved) begin
         reserved_next[taken_account] += 1'b1;
       end
@@ -327,6 +329,8 @@ module kgw_buf_mgr_formal
       if (grant_reserved || grant_shared) begin
         free_next -= 1'b1;
       end
+
+      // Count the frees
       for (int client = 0; client < CLIENTS; client++) begin
         if (freed[client]) begin
           if (cell_shared[offer_handle[client]]) begin
@@ -337,9 +341,12 @@ module kgw_buf_mgr_formal
           free_next += 1'b1;
         end
       end
+
       reserved_usage <= reserved_next;
       shared_usage <= shared_next;
       free_cells <= free_next;
+
+      // Apply the table and alpha writes
       if (table_valid && tables.req_ready && table_write
           && 32'(table_index) < NUM_ACCOUNTS) begin
         reservation[ACCOUNT_W'(table_index)] <= table_reservation;

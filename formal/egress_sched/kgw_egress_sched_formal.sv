@@ -46,7 +46,7 @@ module kgw_egress_sched_formal
 
   // Hold the schedule fixed from the first clock
   logic admin_bank;
-  logic oper_bank;
+  logic operating_bank;
   logic [2:0] entry_total;
   logic [ENTRIES-1:0][31:0] interval;
   logic [ENTRIES-1:0][NUM_TC-1:0] gates;
@@ -76,7 +76,7 @@ module kgw_egress_sched_formal
     end
   end
 
-  assign oper_bank = !admin_bank;
+  assign operating_bank = !admin_bank;
 
   // Keep the schedule to the register and table rules
   logic [ENTRIES:0][31:0] entry_start;
@@ -139,13 +139,15 @@ module kgw_egress_sched_formal
   logic walk_read_grant;
   logic [39:0] walk_read_data;
 
+  // Write the list in the first clocks
   assign entry_write = clock_count >= 6'd1 && clock_count <= 6'(ENTRIES);
-  assign entry_write_addr = {oper_bank, 8'(clock_count - 6'd1)};
+  assign entry_write_addr = {operating_bank, 8'(clock_count - 6'd1)};
   assign entry_write_data = {op[2'(clock_count - 6'd1)], gates[2'(clock_count - 6'd1)],
                              interval[2'(clock_count - 6'd1)]};
+
   always_comb begin
     entry_count = '0;
-    entry_count[oper_bank] = 9'(entry_total);
+    entry_count[operating_bank] = 9'(entry_total);
   end
 
   kgw_egress_sched_gate_list u_gate_list (
