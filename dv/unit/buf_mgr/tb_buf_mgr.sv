@@ -265,7 +265,7 @@ module tb;
       int free_count;
       cycle++;
 
-      // Answers
+      // Check the answers
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (alloc_resp_valid[client]) begin
           alloc_expect_t expected;
@@ -347,6 +347,7 @@ module tb;
         end
       end
 
+      // Check the table answer
       if (table_bus.resp_valid) begin
         if (!table_expect_valid) begin
           report_error("table answer with none expected");
@@ -367,7 +368,7 @@ module tb;
         table_expect_valid = 0;
       end
 
-      // Table operation takes its place ahead of this clock's allocation and free
+      // Apply a table operation ahead of this clock's allocation and free
       if (table_bus.req_valid && table_bus.req_ready) begin
         bit known;
         int index;
@@ -389,7 +390,7 @@ module tb;
         end
       end
 
-      // Allocations
+      // Take the allocations
       alloc_count = 0;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (alloc_valid[client] && alloc_ready[client]) begin
@@ -408,7 +409,7 @@ module tb;
         report_error("more than one allocation accepted in a clock");
       end
 
-      // Frees
+      // Take the frees
       free_count = 0;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (free_valid[client] && free_ready[client]) begin
@@ -426,7 +427,7 @@ module tb;
         report_error("more than one free accepted in a clock");
       end
 
-      // Cell and link accesses
+      // Take the cell and link accesses
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (write_valid[client] && write_ready[client]) begin
           int cell_index;
@@ -460,7 +461,7 @@ module tb;
         end
       end
 
-      // New requests
+      // Drive new requests
       if (armed_client >= 0) begin
         alloc_valid[armed_client]   <= 1'b1;
         alloc_account[armed_client] <= account_t'(armed_account);
@@ -623,7 +624,7 @@ module tb;
     model.alpha_shift = shift;
   endtask
 
-  // Table access; the engine checks the answer against the model
+  // Access a table and check the answer against the model
   task automatic table_access(input bit write, input table_id_e table_id, input int index,
                               input logic [TABLE_DATA_W-1:0] data, output bit error,
                               output logic [TABLE_DATA_W-1:0] rdata);
@@ -710,6 +711,8 @@ module tb;
   task automatic check_idle(string label, bit all_accounts = 0);
     logic [31:0] value;
     drain();
+
+    // Compare the status registers
     csr_read(REG_FREE_CELLS, value);
     if (int'(value) != model.free_cells) begin
       report_error($sformatf("%s: FREE_CELLS %0d, model %0d", label, value, model.free_cells));
@@ -729,12 +732,15 @@ module tb;
     if (int'(value) != model.refused) begin
       report_error($sformatf("%s: REFUSED %0d, model %0d", label, value, model.refused));
     end
+
+    // Compare the accounts in use
     for (int account = 0; account < NUM_ACCOUNTS; account++) begin
       if (all_accounts || model.reservation[account] != 0 || model.reserved_usage[account] != 0
           || model.shared_usage[account] != 0) begin
         read_account(account);
       end
     end
+
     $display("[tb] %s: idle check at clock %0d, free %0d, shared pool %0d, refused %0d", label,
              cycle, model.free_cells, model.free_shared(), model.refused);
   endtask
@@ -1025,6 +1031,8 @@ module tb;
     int start_frees;
     int start_refusals;
     int window;
+
+    // Run every client at full rate
     window = 4000;
     set_alpha(7);
     traffic_off_all();
@@ -1034,6 +1042,8 @@ module tb;
       free_rate[client]  = 100;
       max_held[client]   = 64;
     end
+
+    // Count over the window after a settling run
     run_traffic(200);
     start_allocs = alloc_handshakes;
     start_frees = free_handshakes;
@@ -1042,12 +1052,15 @@ module tb;
     $display("[tb] %0d clocks: %0d allocations and %0d frees accepted, %0d refused", window,
              alloc_handshakes - start_allocs, free_handshakes - start_frees,
              alloc_refusals - start_refusals);
+
+    // Check one allocation and one free per clock
     if (alloc_handshakes - start_allocs != window || free_handshakes - start_frees != window) begin
       report_error("one allocation and one free per clock not sustained");
     end
     if (alloc_refusals != start_refusals) begin
       report_error("allocations refused during the rate test");
     end
+
     free_everything();
     check_idle("after the rate test", 1);
   endtask
@@ -1153,6 +1166,8 @@ module tb;
   // Back-to-back operations on two accounts across the reservation boundary
   task automatic test_forwarding();
     int accounts[2] = '{5, 6};
+
+    // Give every client the two accounts
     set_alpha(-8);
     traffic_off_all();
     for (int client = 0; client < NUM_CLIENTS; client++) begin
@@ -1163,6 +1178,8 @@ module tb;
       free_rate[client]  = 100;
       max_held[client]   = 2;
     end
+
+    // Change a reservation under traffic at each step
     set_reservation(accounts[0], 8);
     set_reservation(accounts[1], 8);
     for (int step = 0; step < 16; step++) begin
@@ -1184,6 +1201,8 @@ module tb;
         check_idle($sformatf("forwarding step %0d", step));
       end
     end
+
+    // Check that both classes and a refusal were seen
     free_everything();
     check_idle("after forwarding", 1);
     if (model.granted_reserved == 0 || model.granted_shared == 0 || model.refused == 0) begin
