@@ -312,7 +312,7 @@ package can_ingress_tb_pkg;
       matched = 0;
     endfunction
 
-    // Token bucket at the frame's intake stamp; true when the frame passes
+    // Police a frame at its intake stamp, true when it passes
     function bit police(int bucket, int profile, longint stamp, int record_bytes);
       longint tokens;
       longint cost;
@@ -376,7 +376,7 @@ package can_ingress_tb_pkg;
 
     // Time, counted at the rising edge
     longint unsigned cycle;
-    longint unsigned mono64;
+    longint unsigned monotonic64;
     longint unsigned linear64;
     int unsigned time_step_ns;
     longint unsigned watchdog_limit;
@@ -397,7 +397,8 @@ package can_ingress_tb_pkg;
     int alloc_counter;
     bit fabric_block[2];
 
-    // Controllers; paced frames wait until the channel's previous frame is settled
+    // Controllers
+    // A paced frame waits until the previous frame of its channel is settled.
     beat_s tx_queue[NUM_CAN][$];
     bit beat_taken[NUM_CAN];
     bit driving[NUM_CAN];
@@ -420,9 +421,9 @@ package can_ingress_tb_pkg;
     int frozen_words[NUM_CAN];
 
     // Expectations
-    packet_s exp_packets[int][$];
+    packet_s expected_packets[int][$];
     packet_s missing_copies[$];
-    int exp_stats[int];
+    int expected_stats[int];
     int copy_drop_events[int];
     int unresolved_kind[NUM_CAN][$];
     longint unsigned last_beat_cycle[int];
@@ -508,10 +509,10 @@ package can_ingress_tb_pkg;
     function void expect_stat(int set, int index, int counter);
       int key;
       key = stat_key(set, index, counter);
-      if (exp_stats.exists(key)) begin
-        exp_stats[key]++;
+      if (expected_stats.exists(key)) begin
+        expected_stats[key]++;
       end else begin
-        exp_stats[key] = 1;
+        expected_stats[key] = 1;
       end
       outstanding_stats++;
     endfunction
@@ -579,7 +580,7 @@ package can_ingress_tb_pkg;
         packet.record = record;
         packet.stream_valid = action.stream_valid;
         packet.stream = action.stream;
-        exp_packets[packet_key(packet.lane, packet.dest, packet.source)].push_back(packet);
+        expected_packets[packet_key(packet.lane, packet.dest, packet.source)].push_back(packet);
         outstanding_packets++;
       end
     endfunction
@@ -606,13 +607,18 @@ package can_ingress_tb_pkg;
       end
     endfunction
 
-    // One accepted handover beat: 0 idle, 1 open frame, 2 discard to the next header
+    // Take one accepted handover beat
+    // The intake state is 0 when idle, 1 in an open frame and 2 while discarding up to a header.
     function void intake_beat(int channel, beat_s beat);
       if (beat.first) begin
         int words;
+
+        // Close a frame cut short by this header
         if (in_mode[channel] == 1) begin
           malformed(channel, in_report[channel]);
         end
+
+        // Open a frame from the header
         words = word_count(beat.dlc, beat.fdf);
         in_frame[channel].channel = channel;
         in_frame[channel].id = beat.id;
@@ -628,8 +634,10 @@ package can_ingress_tb_pkg;
         in_words[channel] = words;
         in_received[channel] = 0;
         in_report[channel] = enable_model[channel];
-        in_stamp[channel] = mono64;
+        in_stamp[channel] = monotonic64;
         in_fits[channel] = !freeze_model || (frozen_headers[channel] < 4 && frozen_words[channel] + words <= 32);
+
+        // Finish or flag a frame of no data words
         if (words == 0 && beat.last) begin
           intake_complete(channel);
           in_mode[channel] = 0;
@@ -641,11 +649,14 @@ package can_ingress_tb_pkg;
         end
       end else if (in_mode[channel] == 1) begin
         bit final_word;
+
+        // Store a data word
         for (int lane = 0; lane < 4; lane++) begin
           in_frame[channel].data[4*in_received[channel]+lane] = beat.data[8*lane+:8];
         end
         in_received[channel]++;
         final_word = in_received[channel] == in_words[channel];
+
         if (beat.last && final_word) begin
           intake_complete(channel);
           in_mode[channel] = 0;
@@ -670,12 +681,15 @@ package can_ingress_tb_pkg;
       desc_can_egress_t egress_desc;
       desc_packer_t packer_desc;
 
+      // Read the record from its cells
       packets_seen++;
       foreach (handles[index]) begin
         for (int position = 0; position < 32; position++) begin
           bytes.push_back(cell_mem[handles[index]][8*position+:8]);
         end
       end
+
+      // Check the length and the padding
       packer_desc = desc;
       egress_desc = desc;
       length = (lane == 0) ? int'(packer_desc.length) : int'(egress_desc.length);
@@ -688,15 +702,17 @@ package can_ingress_tb_pkg;
           break;
         end
       end
+
+      // Find the expected packet
       source = bytes[1] >> 5;
       dest = (lane == 0) ? 0 : int'(egress_desc.channel);
       key = packet_key(lane, dest, source);
       found = -1;
-      if (exp_packets.exists(key)) begin
-        for (int index = 0; index < exp_packets[key].size(); index++) begin
+      if (expected_packets.exists(key)) begin
+        for (int index = 0; index < expected_packets[key].size(); index++) begin
           packet_s candidate;
           bit same;
-          candidate = exp_packets[key][index];
+          candidate = expected_packets[key][index];
           same = candidate.desc == desc && candidate.record.size() <= bytes.size();
           if (same) begin
             foreach (candidate.record[position]) begin
@@ -711,26 +727,34 @@ package can_ingress_tb_pkg;
           end
         end
       end
+
+      // Report an unexpected packet
       if (found < 0) begin
         report_error($sformatf("unexpected packet lane %0d dest %0d source %0d desc %h", lane, dest, source, desc));
-        if (exp_packets.exists(key) && exp_packets[key].size() > 0) begin
-          $display("  oldest expected desc %h", exp_packets[key][0].desc);
+        if (expected_packets.exists(key) && expected_packets[key].size() > 0) begin
+          $display("  oldest expected desc %h", expected_packets[key][0].desc);
         end
         return;
       end
+
+      // Keep the copies it overtook as missing
       for (int index = 0; index < found; index++) begin
-        missing_copies.push_back(exp_packets[key][index]);
+        missing_copies.push_back(expected_packets[key][index]);
       end
+
+      // Track the intake latency
       if (lane == 0) begin
         longint clocks;
-        clocks = longint'(head_cycle) - longint'(last_beat_cycle[exp_packets[key][found].serial]);
+        clocks = longint'(head_cycle) - longint'(last_beat_cycle[expected_packets[key][found].serial]);
         if (clocks > max_intake_clocks) begin
           max_intake_clocks = clocks;
         end
       end
+
+      // Retire it and the copies before it
       outstanding_packets -= found + 1;
       for (int index = 0; index <= found; index++) begin
-        void'(exp_packets[key].pop_front());
+        void'(expected_packets[key].pop_front());
       end
     endfunction
 
@@ -739,11 +763,11 @@ package can_ingress_tb_pkg;
       int channel;
       key = stat_key(event_data.set, event_data.index, event_data.counter);
       events_seen++;
-      if (exp_stats.exists(key) && exp_stats[key] > 0) begin
-        exp_stats[key]--;
+      if (expected_stats.exists(key) && expected_stats[key] > 0) begin
+        expected_stats[key]--;
         outstanding_stats--;
-        if (exp_stats[key] == 0) begin
-          exp_stats.delete(key);
+        if (expected_stats[key] == 0) begin
+          expected_stats.delete(key);
         end
       end else if (event_data.counter == STAT_COUNTER_W'(DROP_NO_BUFFER)
                    || event_data.counter == STAT_COUNTER_W'(DROP_CONGESTED)) begin
@@ -785,6 +809,8 @@ package can_ingress_tb_pkg;
         packet_s copy;
         int reason;
         bit found;
+
+        // Find a channel drop event for the copy
         copy = missing_copies[index];
         found = 0;
         reason = 0;
@@ -802,6 +828,8 @@ package can_ingress_tb_pkg;
                                  copy.lane, copy.dest, copy.source));
           continue;
         end
+
+        // Find its stream drop event
         if (copy.stream_valid) begin
           int stream_key;
           stream_key = stat_key(STAT_SET_STREAM, copy.stream, reason);
@@ -812,6 +840,8 @@ package can_ingress_tb_pkg;
           end
         end
       end
+
+      // Check that no drop event is left over
       missing_copies.delete();
       channel_copy_drops = 0;
       foreach (copy_drop_events[key]) begin
@@ -824,12 +854,12 @@ package can_ingress_tb_pkg;
 
     // Copies that can no longer arrive count as missing
     function void flush_expected_packets();
-      foreach (exp_packets[key]) begin
-        for (int index = 0; index < exp_packets[key].size(); index++) begin
-          missing_copies.push_back(exp_packets[key][index]);
+      foreach (expected_packets[key]) begin
+        for (int index = 0; index < expected_packets[key].size(); index++) begin
+          missing_copies.push_back(expected_packets[key][index]);
         end
-        outstanding_packets -= exp_packets[key].size();
-        exp_packets[key].delete();
+        outstanding_packets -= expected_packets[key].size();
+        expected_packets[key].delete();
       end
     endfunction
 
@@ -844,18 +874,19 @@ package can_ingress_tb_pkg;
     endfunction
 
     function void dump_outstanding();
-      foreach (exp_stats[key]) begin
-        $display("  still expected: %0d x %s", exp_stats[key], stat_name(key));
+      foreach (expected_stats[key]) begin
+        $display("  still expected: %0d x %s", expected_stats[key], stat_name(key));
       end
-      foreach (exp_packets[key]) begin
-        if (exp_packets[key].size() > 0) begin
-          $display("  still expected: %0d packets for lane %0d dest %0d source %0d", exp_packets[key].size(),
+      foreach (expected_packets[key]) begin
+        if (expected_packets[key].size() > 0) begin
+          $display("  still expected: %0d packets for lane %0d dest %0d source %0d", expected_packets[key].size(),
                    key / 64, (key / 8) % 8, key % 8);
         end
       end
     endfunction
 
-    // The block around the unit resets with it; the controllers keep running
+    // Reset the block models with the unit
+    // The CAN controllers keep running through the reset.
     function void reset_models();
       alloc_queue.delete();
       alloc_shown = 0;
@@ -867,9 +898,9 @@ package can_ingress_tb_pkg;
       for (int lane = 0; lane < 2; lane++) begin
         lane_handles[lane].delete();
       end
-      exp_packets.delete();
+      expected_packets.delete();
       missing_copies.delete();
-      exp_stats.delete();
+      expected_stats.delete();
       copy_drop_events.delete();
       channel_copy_drops = 0;
       outstanding_packets = 0;
@@ -985,11 +1016,15 @@ package can_ingress_tb_pkg;
       int clocks;
       bit [127:0] rdata;
       bit error;
+
+      // Ask for the pause and update the model
       @(negedge tb_vif.clk);
       tables_vif.pause_request <= 1'b1;
       foreach (staged[index]) begin
         model.write(staged[index].table_id, staged[index].index, staged[index].entry);
       end
+
+      // Wait for the pause
       clocks = 0;
       do begin
         @(posedge tb_vif.clk);
@@ -998,6 +1033,8 @@ package can_ingress_tb_pkg;
       if (clocks > 64) begin
         report_error($sformatf("paused after %0d clocks", clocks));
       end
+
+      // Write the staged entries
       @(negedge tb_vif.clk);
       foreach (staged[index]) begin
         table_access(1, staged[index].table_id, staged[index].index, staged[index].entry, rdata, error);
@@ -1005,6 +1042,8 @@ package can_ingress_tb_pkg;
           report_error($sformatf("table %0d write %0d refused", staged[index].table_id, staged[index].index));
         end
       end
+
+      // Hold, then release the pause
       staged.delete();
       repeat (hold_clocks) @(negedge tb_vif.clk);
       tables_vif.pause_request <= 1'b0;

@@ -191,6 +191,7 @@
 
   task automatic test_malformed();
     frame_s frame;
+
     b.progress("every channel defaults to a stream");
     for (int channel = 0; channel < NUM_CAN; channel++) begin
       b.stage(3, channel, rule_entry(0, '0, '0, make_action(1, 1, 0, 0)));
@@ -318,6 +319,7 @@
 
   task automatic test_walker_refresh();
     frame_s frame;
+
     b.progress("a quarter millisecond per clock: 32-bit times wrap every 17,000 clocks");
     b.time_step_ns = 250000;
     b.stage(2, 1, profile_entry(0, 24'd16, 16'd100));
@@ -405,16 +407,16 @@
       b.report_error($sformatf("%0d congested copies and %0d copy drop events, expected 6 and 12", congested,
                              b.copy_drops_seen));
     end
-    if (b.exp_packets[b.packet_key(LANE_S, 0, 0)].size() != 0) begin
+    if (b.expected_packets[b.packet_key(LANE_S, 0, 0)].size() != 0) begin
       b.report_error("stream copies held up by the blocked best-effort lane");
     end
 
     b.progress("unblock: the four pending copies leave");
     b.fabric_block[LANE_BE] = 0;
     repeat (2000) @(negedge clk);
-    if (b.exp_packets[b.packet_key(LANE_BE, 1, 0)].size() != 6) begin
+    if (b.expected_packets[b.packet_key(LANE_BE, 1, 0)].size() != 6) begin
       b.report_error($sformatf("%0d local copies still expected, expected 6",
-                             b.exp_packets[b.packet_key(LANE_BE, 1, 0)].size()));
+                             b.expected_packets[b.packet_key(LANE_BE, 1, 0)].size()));
     end
     b.flush_expected_packets();
     b.wait_idle();
@@ -465,6 +467,7 @@
             added.push_back(key);
           end
           b.stage(3, group % NUM_CAN, rule_entry(0, '0, '0, make_action(0, 0, 0, 0)));
+
           b.progress($sformatf("commit %0d under traffic", group));
           b.commit($urandom_range(20, 120));
           foreach (added[index]) begin
@@ -478,6 +481,7 @@
 
   task automatic test_intake_overflow();
     frame_s frame;
+
     b.progress("every channel defaults to a stream");
     for (int channel = 0; channel < NUM_CAN; channel++) begin
       b.stage(3, channel, rule_entry(0, '0, '0, make_action(1, 1, 0, 0)));
@@ -491,22 +495,30 @@
       b.commit(3000);
       begin
         repeat (20) @(negedge clk);
+
+        // Freeze the model during the pause
         b.freeze_model = 1;
         for (int channel = 0; channel < NUM_CAN; channel++) begin
           b.frozen_headers[channel] = 0;
           b.frozen_words[channel] = 0;
         end
+
+        // Send short classic frames
         for (int round = 0; round < 6; round++) begin
           frame = b.random_frame(0, 0, 29'h1);
           frame.dlc = 0;
           b.send_frame(frame);
         end
+
+        // Send long FD frames
         for (int round = 0; round < 3; round++) begin
           frame = b.random_frame(1, 1, 29'h2);
           frame.fdf = 1;
           frame.dlc = 4'd15;
           b.send_frame(frame);
         end
+
+        // Send one payload at several lengths
         foreach (frame.data[index]) begin
           frame.data[index] = 8'($urandom);
         end
@@ -523,12 +535,16 @@
         b.send_frame(frame);
         frame.dlc = 4'd0;
         b.send_frame(frame);
+
+        // Fill the last channel
         for (int round = 0; round < 3; round++) begin
           frame = b.random_frame(3, 0, 29'h4);
           frame.fdf = 1;
           frame.dlc = 4'd14;
           b.send_frame(frame);
         end
+
+        // Wait for the handover, then release the model
         while (b.tx_queue[0].size() + b.tx_queue[1].size() + b.tx_queue[2].size() + b.tx_queue[3].size() > 0) begin
           @(negedge clk);
         end
@@ -786,15 +802,21 @@
   // Random rules and traffic on every channel
   task automatic test_random(int refuse);
     b.progress("random profiles, exact, masked and default rules");
+
+    // Stage the policer profiles
     for (int profile = 1; profile < 8; profile++) begin
       b.stage(2, profile, profile_entry(0, 24'($urandom_range(32'h00_2000, 32'h04_0000)), 16'($urandom_range(40, 600))));
     end
+
+    // Stage a default rule per channel
     for (int channel = 0; channel < NUM_CAN; channel++) begin
       action_s action;
       action = make_action($urandom_range(99) < 60, $urandom_range(255), 6'($urandom) & 6'($urandom),
                            $urandom_range(99) < 30 ? $urandom_range(1, 7) : 0);
       b.stage(3, channel, rule_entry(0, '0, '0, action));
     end
+
+    // Place the exact rules
     for (int rule = 0; rule < 72; rule++) begin
       key_s key;
       action_s action;
@@ -806,6 +828,8 @@
         b.traffic_keys[key.channel].push_back(key);
       end
     end
+
+    // Stage the masked rules with keys that match them
     for (int rule = 0; rule < 10; rule++) begin
       int index;
       bit single;
@@ -836,11 +860,14 @@
         end
       end
     end
+
+    // Add keys that match no rule
     for (int channel = 0; channel < NUM_CAN; channel++) begin
       for (int variant = 0; variant < 4; variant++) begin
         b.traffic_keys[channel].push_back(b.random_key(channel));
       end
     end
+
     b.commit();
 
     b.refuse_percent = refuse;

@@ -85,7 +85,7 @@ module tb;
         $fatal(1, "ERROR watchdog");
       end
 
-      // Handover beats
+      // Drive the handover beats
       for (int channel = 0; channel < NUM_CAN; channel++) begin
         if (can_rx_valid[channel] && can_rx_ready[channel]) begin
           b.intake_beat(channel, b.tx_queue[channel][0]);
@@ -106,6 +106,7 @@ module tb;
 
   // Buffer manager model with in-order allocation answers, a cell store and frees back to the pool
   function automatic void monitor_buffer();
+    // Plan the answer to an allocation
     if (buffer.alloc_valid && buffer.alloc_ready) begin
       alloc_response_s response;
       b.alloc_counter++;
@@ -125,12 +126,16 @@ module tb;
       response.due = b.cycle + $urandom_range(b.alloc_latency_max, b.alloc_latency_min);
       b.alloc_queue.push_back(response);
     end
+
+    // Store a write
     if (buffer.write_valid && buffer.write_ready) begin
       if (!b.cell_owned[buffer.write_handle]) begin
         b.report_error($sformatf("write to cell %0d the unit does not own", buffer.write_handle));
       end
       b.cell_mem[buffer.write_handle] = buffer.write_data;
     end
+
+    // Return a freed cell to the pool
     if (buffer.free_valid && buffer.free_ready) begin
       if (!b.cell_owned[buffer.free_handle]) begin
         b.report_error($sformatf("free of cell %0d the unit does not own", buffer.free_handle));
@@ -139,6 +144,8 @@ module tb;
       b.free_pool.push_back(int'(buffer.free_handle));
       b.cells_freed++;
     end
+
+    // Flag reads and link requests
     if (buffer.read_valid || buffer.link_write_valid || buffer.link_read_valid) begin
       b.report_error("read or link request from the unit");
     end
@@ -179,9 +186,9 @@ module tb;
   // Drive every input at the falling edge
   always @(negedge clk) begin
     if (b != null) begin
-      b.mono64 += b.time_step_ns;
+      b.monotonic64 += b.time_step_ns;
       b.linear64 += b.time_step_ns;
-      time_bus.monotonic_ns <= b.mono64[31:0];
+      time_bus.monotonic_ns <= b.monotonic64[31:0];
       time_bus.linear_ns <= b.linear64;
       drive_controllers();
       drive_buffer();
@@ -285,7 +292,7 @@ module tb;
 
     b = new(tb_if, csr, tables);
     b.test_name = test_name;
-    b.mono64 = 64'h0000_0000_FFFE_0000 + 64'($urandom_range(65535));
+    b.monotonic64 = 64'h0000_0000_FFFE_0000 + 64'($urandom_range(65535));
     b.linear64 = 64'h1_0000_0000 + 64'($urandom);
 
     b.apply_reset(RESET_CLOCKS);
