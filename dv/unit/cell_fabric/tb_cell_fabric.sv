@@ -149,6 +149,8 @@ module tb;
     flit_t want;
     src = int'(flit.endpoint);
     popped_flits[dst]++;
+
+    // Check the source and the packet framing
     if (src >= SOURCES) begin
       fail($sformatf("sink %0d vc %0d: source id %0d out of range", dst, vc, src));
       return;
@@ -160,6 +162,8 @@ module tb;
     if (!sink_in_packet[dst][vc] && !flit.head) begin
       fail($sformatf("sink %0d vc %0d: body flit from source %0d without head", dst, vc, src));
     end
+
+    // Compare with the oldest expected flit
     if (expected[dst][vc][src].size() == 0) begin
       fail($sformatf("sink %0d vc %0d: unexpected flit from source %0d (serial %0d)",
                      dst, vc, src, flit.desc[31:0]));
@@ -169,6 +173,8 @@ module tb;
     if (flit !== want) begin
       fail($sformatf("sink %0d vc %0d: got %h, expected %h", dst, vc, flit, want));
     end
+
+    // Track the open packet
     arrival_edge[flit.desc[31:0]] = edge_count;
     sink_in_packet[dst][vc] = !flit.tail;
     sink_packet_source[dst][vc] = src;
@@ -463,6 +469,8 @@ module tb;
   task automatic measure_window(string phase, int window);
     longint source_start [SOURCES];
     longint sink_start [SINKS];
+
+    // Settle, then take the start counts
     repeat (200) @(negedge clk);
     for (int src = 0; src < SOURCES; src++) begin
       source_start[src] = accepted_flits[src];
@@ -470,6 +478,8 @@ module tb;
     for (int dst = 0; dst < SINKS; dst++) begin
       sink_start[dst] = popped_flits[dst];
     end
+
+    // Check the counts over the window
     repeat (window) @(negedge clk);
     for (int src = 0; src < SOURCES; src++) begin
       longint count;
@@ -550,6 +560,8 @@ module tb;
         int worst_source;
         string phase;
         phase = $sformatf("fairness vc %0d %s", vc, pass == 0 ? "longest packets" : "mixed");
+
+        // Send eight rounds from every source
         heads.delete();
         for (int round = 0; round < 8; round++) begin
           for (int src = 0; src < SOURCES; src++) begin
@@ -558,6 +570,8 @@ module tb;
           end
         end
         drain(phase);
+
+        // Find the longest head wait
         worst = 0;
         worst_source = 0;
         foreach (heads[index]) begin
@@ -568,6 +582,7 @@ module tb;
             worst_source = index % SOURCES;
           end
         end
+
         $display("[%0d] %s: longest head wait %0d clocks (source %0d), bound %0d", edge_count,
                  phase, worst, worst_source, GRANT_BOUND);
         if (worst > GRANT_BOUND) begin
