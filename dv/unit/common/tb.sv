@@ -447,6 +447,7 @@ module tb;
              ));
       end
     end
+
     $display("hash: %0d fixed vectors compared", NUM_VECTORS);
 
     // Random keys against the table-driven reference
@@ -633,7 +634,7 @@ module tb;
 
   task automatic test_ram_sp();
 
-    // Expected tiles, least placed area then fewest macros
+    // Check the tiles, least placed area then fewest macros
     check_tiles("ram_sp 2048x39", u_sp_2048x39.u_dut.g_macros.KIND,
                 u_sp_2048x39.u_dut.g_macros.ROWS, u_sp_2048x39.u_dut.g_macros.COLS, 8, 1, 1);
     check_tiles("ram_sp 256x256", u_sp_256x256.u_dut.g_macros.KIND,
@@ -706,6 +707,7 @@ module tb;
       seed = 1;
     end
     void'($urandom(seed));
+
     $display("tb: test %s, seed %0d", test_name, seed);
 
     repeat (4) step();
