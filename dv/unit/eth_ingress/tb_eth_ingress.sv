@@ -114,7 +114,7 @@ module tb;
 
   `include "unit_checks.svh"
 
-  // Time views, 3 ns per clock
+  // Advance the time views by 3 ns per clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       time_bus.linear_ns <= 64'h0000_0001_0000_0000;
@@ -189,6 +189,7 @@ module tb;
     if (!rst_n) begin
       alloc_pipe_valid = '0;
     end else begin
+      // Answer allocations after a fixed latency
       for (int stage = ALLOC_LATENCY - 1; stage > 0; stage--) begin
         alloc_pipe_valid[stage] = alloc_pipe_valid[stage-1];
         alloc_pipe_account[stage] = alloc_pipe_account[stage-1];
@@ -208,6 +209,8 @@ module tb;
           buffer.alloc_resp_handle <= cell_t'(cell_index);
         end
       end
+
+      // Check and store writes
       if (buffer.write_valid && buffer.write_ready) begin
         if (!cell_owned[buffer.write_handle] || cell_at_sink[buffer.write_handle]) begin
           fail($sformatf("write to cell %0d not owned by the unit", buffer.write_handle));
@@ -216,6 +219,8 @@ module tb;
         write_clocks.push_back(clock_count);
         write_handles.push_back(int'(buffer.write_handle));
       end
+
+      // Check and take frees
       if (buffer.free_valid && buffer.free_ready) begin
         if (!cell_owned[buffer.free_handle] || cell_at_sink[buffer.free_handle]) begin
           fail($sformatf("free of cell %0d not owned by the unit", buffer.free_handle));
@@ -254,6 +259,8 @@ module tb;
     end else if (fabric.valid[1] && fabric.ready[1]) begin
       flit_t flit;
       flit = fabric.flit[1];
+
+      // Check the flit
       if (flit.endpoint != SINK_HOST_EGRESS) begin
         fail($sformatf("best-effort flit to sink %0d", flit.endpoint));
       end
@@ -263,6 +270,8 @@ module tb;
       if (!cell_owned[flit.handle] || cell_at_sink[flit.handle]) begin
         fail($sformatf("host flit carries cell %0d not owned by the unit", flit.handle));
       end
+
+      // Collect the cells
       cell_at_sink[flit.handle] = 1;
       if (flit.head) begin
         host_desc = desc_host_egress_t'(flit.desc);
@@ -270,6 +279,8 @@ module tb;
       end
       host_cells.push_back(flit.handle);
       in_host_packet = !flit.tail;
+
+      // Rebuild the packet at the tail
       if (flit.tail) begin
         packet_t packet;
         packet.data.delete();
@@ -297,6 +308,7 @@ module tb;
     end
   end
 
+  // Containers on the scheduled lane
   always @(posedge clk) begin
     if (!rst_n) begin
       in_packet = 0;
@@ -304,6 +316,8 @@ module tb;
     end else if (fabric.valid[0] && fabric.ready[0]) begin
       flit_t flit;
       flit = fabric.flit[0];
+
+      // Check the flit
       if (flit.endpoint != SINK_UNPACKER) begin
         fail($sformatf("flit to sink %0d", flit.endpoint));
       end
@@ -313,6 +327,8 @@ module tb;
       if (!cell_owned[flit.handle] || cell_at_sink[flit.handle]) begin
         fail($sformatf("flit carries cell %0d not owned by the unit", flit.handle));
       end
+
+      // Collect the cells
       cell_at_sink[flit.handle] = 1;
       exit_clocks.push_back(clock_count);
       exit_handles.push_back(int'(flit.handle));
@@ -323,6 +339,8 @@ module tb;
       end
       packet_cells.push_back(flit.handle);
       in_packet = !flit.tail;
+
+      // Rebuild the packet at the tail
       if (flit.tail) begin
         packet_t packet;
         packet.data.delete();

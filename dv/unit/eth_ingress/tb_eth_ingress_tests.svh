@@ -227,6 +227,8 @@
     drop_reason_e reason;
     bytes_t data;
     filter_entry_t entry;
+
+    // Parse the header
     data = frame.data;
     while (data.size() < 24) data.push_back(8'h00);
     destination = {data[0], data[1], data[2], data[3], data[4], data[5]};
@@ -237,15 +239,21 @@
     sequence_number = rtag ? {data[header_bytes+4], data[header_bytes+5]} : 0;
     ethertype = rtag ? {data[header_bytes+6], data[header_bytes+7]} : {data[header_bytes], data[header_bytes+1]};
     header_bytes += rtag ? 8 : 2;
+
+    // Look up the stream
     hit = id_stream.exists({destination, vid});
     stream = hit ? id_stream[{destination, vid}] : 0;
     entry = filter_model[stream];
+
+    // Count the frame in
     known = 0;
     yellow = 0;
     host = 0;
     reason = DROP_NONE;
     frames_sent++;
     count(STAT_SET_PORT, PORT, STAT_FRAMES_IN);
+
+    // Decide the drop reason
     if (frame.mac_error) begin
       reason = DROP_MAC_ERROR;
     end else if (frame.data.size() < header_bytes || frame.data.size() > 1536) begin
@@ -265,6 +273,7 @@
         reason = DROP_GATE_CLOSED;
         if (entry.sticky_enable) sticky_model[stream] = 1;
       end else begin
+        // Meter the frame
         if (entry.meter_enable) begin
           if (meter_committed[entry.meter] >= frame.data.size()) begin
             meter_committed[entry.meter] -= frame.data.size();
@@ -275,9 +284,13 @@
             reason = DROP_METER_RED;
           end
         end
+
+        // Drop it without a buffer
         if (reason == DROP_NONE && buffer_refused) begin
           reason = DROP_NO_BUFFER;
         end
+
+        // Ask the recovery function
         if (reason == DROP_NONE) begin
           int key;
           expected_frer_requests++;
@@ -287,11 +300,17 @@
           end
           seen_model[key] = 1;
         end
+
+        // Send non-container frames to the host
         if (reason == DROP_NONE && !entry.container) begin
           host = 1;
+
+        // Drop host frames while congested
         end
       end
     end
+
+    // Count the drop or expect the packet
     if (reason == DROP_NONE && host && expect_congested) begin
       reason = DROP_CONGESTED;
     end
@@ -310,6 +329,8 @@
         packet.stream = 0;
         packet.sequence_number = 0;
       end
+
+      // Count a yellow frame
       packet.data = frame.data;
       expected_packets.push_back(packet);
     end
@@ -342,6 +363,8 @@
   task automatic check_all();
     int expected_by_key[string];
     wait_quiet();
+
+    // Match the delivered packets with the expected ones
     if (received.size() != expected_packets.size()) begin
       fail($sformatf("%0d packets delivered, %0d expected", received.size(), expected_packets.size()));
     end
@@ -369,6 +392,8 @@
       end
       checked++;
     end
+
+    // Compare the counters
     foreach (expected_counts[key]) begin
       if (!counted.exists(key) || counted[key] != expected_counts[key]) begin
         fail($sformatf("counter %s: %0d events, %0d expected", key, counted.exists(key) ? counted[key] : 0,
@@ -379,12 +404,15 @@
     foreach (counted[key]) begin
       if (!expected_counts.exists(key)) fail($sformatf("counter %s: %0d unexpected events", key, counted[key]));
     end
+
+    // Check the recovery requests and the cells
     if (frer_requests != expected_frer_requests) begin
       fail($sformatf("%0d recovery requests, %0d expected", frer_requests, expected_frer_requests));
     end
     if (free_cells.size() != NUM_CELLS) begin
       fail($sformatf("%0d cells still held", NUM_CELLS - free_cells.size()));
     end
+
     $display("  checked %0d packets and counters, %0d frames, %0d cell allocations", checked, frames_sent, allocations);
   endtask
 
@@ -448,6 +476,8 @@
                      meter_enable: 0, meter: 0}, 0);
     place_stream(48'h0200_0000_0097, 12'd8, 3, 22);
     set_filter(22, '{default: 0}, 0);
+
+    // Read entries back and check refusals
     table_access(TABLE_STREAM_ID_A, 2 * 128 + way_slot(destinations[2], 12'd102, 2), 0, '0, data, error);
     if (error || data[59:12] != destinations[2] || data[11:0] != 12'd102 || !data[63] || data[71:64] != 8'd12) begin
       fail($sformatf("identification entry reads back %h", data));
@@ -462,7 +492,9 @@
     if (!error) fail("table of the other port accepted");
     csr_access(5, 0, '0, word, error);
     if (!error) fail("unmapped register answered");
+
     sync_contexts();
+
     $display("  container frames on every way, both contexts");
     for (int round = 0; round < 3; round++) begin
       for (int way = 0; way < 4; way++) begin
@@ -470,6 +502,7 @@
                  60 + 97 * way + 13 * round), 0, 0);
       end
     end
+
     $display("  untagged, unmatched, PTP, host and disabled streams");
     send_one(0, build_frame(48'h0200_0000_0099, 0, 0, 1, 5, 16'h88B5, 80), 0, 0);
     send_one(1, build_frame(48'h0200_0000_0099, 0, 0, 0, 0, 16'h88B5, 70), 0, 0);
@@ -491,6 +524,7 @@
     place_stream(48'h0200_0000_0001, 12'd5, 0, 1);
     set_filter(1, container_filter(1522), 0);
     sync_contexts();
+
     $display("  best-effort lane held while PTP frames and containers arrive");
     host_hold = 1;
     for (int index = 0; index < 7; index++) begin
@@ -506,6 +540,7 @@
       else containers++;
     end
     if (containers != 7) fail($sformatf("%0d of 7 containers delivered while the host lane was held", containers));
+
     $display("  release the lane");
     host_hold = 0;
     check_all();
@@ -517,6 +552,7 @@
     place_stream(48'h0200_0000_0002, 12'd5, 1, 2);
     set_filter(2, container_filter(1522), 0);
     sync_contexts();
+
     $display("  MAC error, short header, maximum SDU and overlong frames");
     send_one(0, build_frame(48'h0200_0000_0001, 1, 12'd5, 1, 1, 16'h88B5, 100), 1, 0);
     send_one(1, build_frame(48'h0200_0000_0001, 1, 12'd5, 1, 2, 16'h88B5, 21), 0, 0);
@@ -525,6 +561,7 @@
     send_one(1, build_frame(48'h0200_0000_0002, 1, 12'd5, 1, 5, 16'h88B5, 1522), 0, 0);
     set_filter(2, container_filter(4000), 0);
     send_one(1, build_frame(48'h0200_0000_0002, 1, 12'd5, 1, 6, 16'h88B5, 1600), 0, 0);
+
     $display("  refused cells and recovery discards");
     refuse_account[1] = 1;
     send_one(0, build_frame(48'h0200_0000_0001, 1, 12'd5, 1, 7, 16'h88B5, 150), 0, 1);
@@ -541,6 +578,7 @@
     place_stream(48'h0200_0000_0003, 12'd9, 2, 3);
     entry = container_filter(1500);
     sync_contexts();
+
     $display("  gate modes");
     gate_state = 8'b0000_0100;
     entry.gate_mode = 1;
@@ -553,6 +591,7 @@
     send_one(0, build_frame(48'h0200_0000_0003, 1, 12'd9, 1, 2, 16'h88B5, 100), 0, 0);
     gate_state = 8'b1111_1011;
     send_one(0, build_frame(48'h0200_0000_0003, 1, 12'd9, 1, 3, 16'h88B5, 100), 0, 0);
+
     $display("  sticky close and its clearing");
     entry.sticky_enable = 1;
     set_filter(3, entry, 0);
@@ -561,6 +600,7 @@
     send_one(1, build_frame(48'h0200_0000_0003, 1, 12'd9, 1, 5, 16'h88B5, 100), 0, 0);
     set_filter(3, entry, 0);
     send_one(1, build_frame(48'h0200_0000_0003, 1, 12'd9, 1, 6, 16'h88B5, 100), 0, 0);
+
     $display("  meter colors");
     set_meter(7, 250, 150);
     entry = container_filter(1500);
@@ -570,6 +610,7 @@
     for (int index = 0; index < 6; index++) begin
       send_one(index % 2, build_frame(48'h0200_0000_0003, 1, 12'd9, 1, 10 + index, 16'h88B5, 100), 0, 0);
     end
+
     $display("  dropped copies leave the number to the other link");
     set_meter(7, 0, 0);
     send_one(0, build_frame(48'h0200_0000_0003, 1, 12'd9, 1, 20, 16'h88B5, 100), 0, 0);
@@ -744,8 +785,12 @@
         bit overrun_possible;
         bit full_possible;
         frame_index = order[context_index][position];
+
+        // Bound the verdict clock
         if (previous_earliest + 1 > verdict_earliest[position]) verdict_earliest[position] = previous_earliest + 1;
         if (previous_request + 3 > verdict_earliest[position]) verdict_earliest[position] = previous_request + 3;
+
+        // Count the frames in flight before it
         waiting_least = 0;
         waiting_most = 0;
         held_least = 0;
@@ -756,6 +801,8 @@
           if (stored[earlier] && release_earliest[earlier] >= first_beat[position]) held_least++;
           if (stored[earlier] && release_latest[earlier] >= first_beat[position]) held_most++;
         end
+
+        // Predict the outcome
         overrun_possible = waiting_most >= 2;
         full_possible = held_most >= 4 && waiting_least < 2;
         if (stored[position]) begin
@@ -794,6 +841,8 @@
           tracked_maybe.push_back(1);
           predict(frames[frame_index], 1);
         end
+
+        // Advance the verdict order
         if (tracked_surely[position]) begin
           previous_earliest = verdict_earliest[position];
           previous_request = frer_request_clocks.exists(frame_index) ? frer_request_clocks[frame_index] : 0;
@@ -856,6 +905,8 @@
       order[index % 2].push_back(index);
       send_queue[index % 2].push_back(frame);
     end
+
+    // Wait for the traffic, then predict from the port events
     wait (send_queue[0].size() == 0 && send_queue[1].size() == 0);
     wait (!driving[0] && !driving[1]);
     wait_quiet();
@@ -912,6 +963,7 @@
     table_write(TABLE_METER_A, 11, data);
     meter_excess[11] = 0;
     sync_contexts();
+
     $display("  burst of three frames, then a wait of 24 us that fills the bucket");
     meter_committed[11] = 200;
     for (int index = 0; index < 3; index++) begin
@@ -923,6 +975,7 @@
     send_one(1, build_frame(48'h0200_0000_0600, 1, 12'd60, 1, 11, 16'h88B5, 100), 0, 0);
     meter_committed[11] = 0;
     send_one(0, build_frame(48'h0200_0000_0600, 1, 12'd60, 1, 12, 16'h88B5, 100), 0, 0);
+
     $display("  a wait of 6 us refills 60 bytes, too few for a frame");
     repeat (2000) @(posedge clk);
     send_one(1, build_frame(48'h0200_0000_0600, 1, 12'd60, 1, 13, 16'h88B5, 100), 0, 0);
@@ -1144,6 +1197,7 @@
     set_filter(4, container_filter(1500), 0);
     sync_contexts();
     send_one(0, build_frame(48'h0200_0000_0004, 1, 12'd4, 1, 1, 16'h88B5, 300), 0, 0);
+
     $display("  reset while both contexts are in mid-frame");
     for (int context_index = 0; context_index < 2; context_index++) begin
       frame = '{data: build_frame(48'h0200_0000_0004, 1, 12'd4, 1, 2, 16'h88B5, 600), mac_error: 0,
@@ -1169,6 +1223,7 @@
     id_stream.delete();
     place_stream(48'h0200_0000_0004, 12'd4, 3, 4);
     set_filter(4, container_filter(1500), 0);
+
     $display("  traffic after the resynchronization");
     for (int index = 0; index < 6; index++) begin
       send_one(index % 2, build_frame(48'h0200_0000_0004, 1, 12'd4, 1, 10 + index, 16'h88B5, 64 + 50 * index), 0, 0);
@@ -1213,9 +1268,12 @@
   endtask
 
   initial begin
+    // Read the test and seed
     if (!$value$plusargs("test=%s", test_name)) test_name = "identify";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+
+    // Start idle with every stall at its default
     rst_n = 1'b0;
     gate_state = '1;
     rx_tvalid = '{default: 0};
@@ -1238,12 +1296,16 @@
     host_hold = 0;
     expect_congested = 0;
     for (int account = 0; account < NUM_ACCOUNTS; account++) refuse_account[account] = 0;
+
+    // Start the drivers and the unit
     fork
       drive_context(0);
       drive_context(1);
     join_none
     $display("test %s seed %0d", test_name, seed);
     start_unit();
+
+    // Run the test
     case (test_name)
       "identify": test_identify();
       "drops": test_drops();
@@ -1258,6 +1320,8 @@
       "host_stall": test_host_stall();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+
+    // Report the result
     if (errors != 0) begin
       $display("ERROR: %0d errors", errors);
       $fatal(1, "test failed");
