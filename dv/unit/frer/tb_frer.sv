@@ -47,7 +47,7 @@ module tb;
   int model_length[NUM_STREAMS];
   int model_timeout[NUM_STREAMS];
   bit model_take_any[NUM_STREAMS];
-  int model_recov[NUM_STREAMS];
+  int model_recovery[NUM_STREAMS];
   bit model_history[NUM_STREAMS][HISTORY_MAX];
   int model_stamp[NUM_STREAMS];
   int model_count[NUM_STREAMS][64];
@@ -140,7 +140,7 @@ module tb;
 
   function automatic void model_reset_recovery(input int stream);
     model_take_any[stream] = 1'b1;
-    model_recov[stream] = 65535;
+    model_recovery[stream] = 65535;
     for (int b = 0; b < HISTORY_MAX; b++) model_history[stream][b] = 1'b0;
   endfunction
 
@@ -158,31 +158,40 @@ module tb;
     end
   endfunction
 
+  // Judge one frame as the recovery function does
   function automatic frer_verdict_e model_frame(input int stream, input bit has_tag, input int sequence_number,
                                                 input int tick);
     int delta;
     int length;
+
+    // Pass frames of disabled streams and frames without a tag
     if (!model_enable[stream]) return FRER_PASS;
     model_check_timeout(stream, tick);
     if (!has_tag) begin
       model_count[stream][STAT_FRER_TAGLESS]++;
       return FRER_PASS;
     end
+
+    // Take the first number after a reset
     if (model_take_any[stream]) begin
       model_take_any[stream] = 1'b0;
-      model_recov[stream] = sequence_number;
+      model_recovery[stream] = sequence_number;
       for (int b = 0; b < HISTORY_MAX; b++) model_history[stream][b] = (b == 0);
       model_stamp[stream] = tick;
       model_count[stream][STAT_FRER_PASSED]++;
       return FRER_PASS;
     end
+
+    // Drop a rogue number outside the history
     length = model_length[stream];
-    delta = (sequence_number - model_recov[stream]) & 32'hFFFF;
+    delta = (sequence_number - model_recovery[stream]) & 32'hFFFF;
     if (delta >= 32768) delta -= 65536;
     if (delta >= length || delta <= -length) begin
       model_count[stream][STAT_FRER_ROGUE]++;
       return FRER_ROGUE;
     end
+
+    // Pass or discard a number at or behind the recovery number
     if (delta <= 0) begin
       if (model_history[stream][-delta]) begin
         model_count[stream][STAT_FRER_DISCARDED]++;
@@ -194,6 +203,8 @@ module tb;
       model_count[stream][STAT_FRER_OUT_OF_ORDER]++;
       return FRER_PASS;
     end
+
+    // Shift the history up to a newer number
     if (delta != 1) model_count[stream][STAT_FRER_OUT_OF_ORDER]++;
     for (int step = 0; step < delta; step++) begin
       if (!model_history[stream][length-1]) model_count[stream][STAT_FRER_LOST]++;
@@ -201,14 +212,14 @@ module tb;
       model_history[stream][0] = 1'b0;
     end
     model_history[stream][0] = 1'b1;
-    model_recov[stream] = sequence_number;
+    model_recovery[stream] = sequence_number;
     model_stamp[stream] = tick;
     model_count[stream][STAT_FRER_PASSED]++;
     return FRER_PASS;
   endfunction
 
   function automatic logic [31:0] model_state_word(input int stream);
-    return {16'(model_recov[stream]), 2'b00, 6'(model_length[stream]), 6'b0, model_enable[stream], model_take_any[stream]};
+    return {16'(model_recovery[stream]), 2'b00, 6'(model_length[stream]), 6'b0, model_enable[stream], model_take_any[stream]};
   endfunction
 
   function automatic void model_init();
@@ -274,11 +285,14 @@ module tb;
     if (!rst_n) begin
       pending.delete();
     end else begin
+      // Apply the operations that are due
       while (pending.size() > 0 && pending[0].due <= cycle) begin
         op_t op;
         op = pending.pop_front();
         model_apply(op, int'(monotonic >> TICK_SHIFT));
       end
+
+      // Queue accepted frames
       for (int c = 0; c < NUM_RX_CONTEXTS; c++) begin
         if (accepted[c]) begin
           op_t op;
@@ -291,6 +305,8 @@ module tb;
           pending.push_back(op);
         end
       end
+
+      // Queue table accesses the unit takes
       if (tables.req_valid && tables.req_ready && tables.req_table == TABLE_FRER_STREAM
           && tables.req_index < NUM_STREAMS && (!tables.req_write
           || (tables.req_data[13:8] != 0 && tables.req_data[13:8] <= 32))) begin
@@ -301,6 +317,8 @@ module tb;
         op.due = cycle + 2;
         pending.push_back(op);
       end
+
+      // Queue register visits and state reads
       if (csr.req_valid && csr.req_ready && ((csr.req_addr == 10'h002 && !csr.req_write)
           || (csr.req_addr == 10'h004 && csr.req_write))) begin
         op_t op;
@@ -312,8 +330,8 @@ module tb;
     end
   end
 
-  function automatic int contexts_stream(input int c);
-    return int'(drive_stream[c]);
+  function automatic int contexts_stream(input int context_index);
+    return int'(drive_stream[context_index]);
   endfunction
 
   // Check replies against the model
@@ -349,6 +367,8 @@ module tb;
   task automatic csr_access(input bit write, input logic [9:0] address, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit error);
     int wait_cycles;
+
+    // Issue the request
     csr.req_valid = 1'b1;
     csr.req_write = write;
     csr.req_addr = address;
@@ -357,6 +377,8 @@ module tb;
     if (write && address == 10'h001) stream_select_model = int'(wdata[7:0]);
     #1;
     csr.req_valid = 1'b0;
+
+    // Wait for the reply
     wait_cycles = 0;
     while (!csr.resp_valid) begin
       @(posedge clk);
@@ -366,6 +388,8 @@ module tb;
         break;
       end
     end
+
+    // Check a state reply against the model
     rdata = csr.resp_rdata;
     error = csr.resp_error;
     if ((address == 10'h002 && !write) || (address == 10'h004 && write)) begin
@@ -379,6 +403,7 @@ module tb;
         end
       end
     end
+
     @(posedge clk);
     #1;
   endtask
@@ -386,6 +411,8 @@ module tb;
   task automatic table_access(input bit write, input int index, input logic [127:0] data, output logic [127:0] rdata,
                               output bit error);
     int wait_cycles;
+
+    // Issue the request
     tables.req_valid = 1'b1;
     tables.req_write = write;
     tables.req_table = TABLE_FRER_STREAM;
@@ -394,6 +421,8 @@ module tb;
     do @(posedge clk); while (!tables.req_ready);
     #1;
     tables.req_valid = 1'b0;
+
+    // Wait for the reply
     wait_cycles = 0;
     while (!tables.resp_valid) begin
       @(posedge clk);
@@ -403,6 +432,8 @@ module tb;
         break;
       end
     end
+
+    // Check the answer against the model
     rdata = tables.resp_data;
     error = tables.resp_error;
     if (!error) begin
@@ -417,6 +448,7 @@ module tb;
     if ((write || error) && rdata !== '0) begin
       fail($sformatf("table %0s answer carries data %h, expected 0", error ? "error" : "write", rdata));
     end
+
     @(posedge clk);
     #1;
   endtask
@@ -434,14 +466,14 @@ module tb;
   endtask
 
   // Present one frame on a context and hold it until accepted
-  task automatic send(input int c, input int stream, input int sequence_number, input bit has_tag = 1'b1);
-    drive_valid[c] = 1'b1;
-    drive_stream[c] = stream_t'(stream);
-    drive_sequence[c] = SEQ_W'(sequence_number);
-    drive_tagged[c] = has_tag;
-    do @(posedge clk); while (!ready_seen[c]);
+  task automatic send(input int context_index, input int stream, input int sequence_number, input bit has_tag = 1'b1);
+    drive_valid[context_index] = 1'b1;
+    drive_stream[context_index] = stream_t'(stream);
+    drive_sequence[context_index] = SEQ_W'(sequence_number);
+    drive_tagged[context_index] = has_tag;
+    do @(posedge clk); while (!ready_seen[context_index]);
     #1;
-    drive_valid[c] = 1'b0;
+    drive_valid[context_index] = 1'b0;
   endtask
 
   task automatic idle(input int cycles);
@@ -514,6 +546,7 @@ module tb;
   `include "tb_frer_tests.svh"
 
   initial begin
+    // Start idle
     errors = 0;
     replies = 0;
     cycle = 0;
@@ -532,15 +565,21 @@ module tb;
       drive_sequence[c] = '0;
       drive_tagged[c] = 1'b1;
     end
+
+    // Read the test and seed
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
+
+    // Run the test, then check the counters
     apply_reset();
     run_test(test_name);
     drain();
     check_counters();
     $display("%0d replies checked", replies);
+
+    // Report the result
     if (errors != 0) begin
       $display("ERROR: %0d errors", errors);
       $fatal(1, "test failed");

@@ -63,11 +63,15 @@
     bit delivered[4][65536];
     arrival_t arrivals[NUM_RX_CONTEXTS][$];
     int lost_both;
+
+    // Configure the streams
     lost_both = 0;
     for (int i = 0; i < 4; i++) begin
       first[i] = (i == 0) ? 65536 - 5000 : int'($urandom_range(0, 65535));
       configure(streams[i], 1'b1, 32, 2000);
     end
+
+    // Plan the arrivals on both links
     for (int i = 0; i < 4; i++) begin
       int delay_b;
       delay_b = int'($urandom_range(0, 6)) * PERIOD;
@@ -82,19 +86,22 @@
         if (!got_a && !got_b) lost_both++;
         for (int link = 0; link < 2; link++) begin
           if (link == 0 ? got_a : got_b) begin
-            int c;
+            int link_context;
             arrival_t arrival;
-            c = link * 2 + (i % 2);
+            link_context = link * 2 + (i % 2);
             arrival.at = cycle + 40 + n * PERIOD + (link == 1 ? delay_b : 0) + $urandom_range(0, PERIOD / 2);
             arrival.stream = streams[i];
             arrival.number = number;
-            arrivals[c].push_back(arrival);
-            if ($urandom_range(0, 999) < 10) arrivals[c].push_back(arrival);
+            arrivals[link_context].push_back(arrival);
+            if ($urandom_range(0, 999) < 10) arrivals[link_context].push_back(arrival);
           end
         end
       end
     end
+
     $display("%0d numbers per stream, %0d lost on both links", NUMBERS, lost_both);
+
+    // Drive every context in arrival order
     for (int c = 0; c < NUM_RX_CONTEXTS; c++) begin
       arrivals[c].sort() with (item.at);
     end
@@ -118,6 +125,8 @@
         join_none
       end
     join
+
+    // Drain and check the delivery
     wait (drivers_done == NUM_RX_CONTEXTS);
     drain();
     for (int i = 0; i < 4; i++) begin
@@ -267,6 +276,7 @@
     number = 7000;
     configure(40, 1'b1, 4, 0);
     for (int offset = 0; offset <= 6; offset++) begin
+      // Write the table while frames of the stream are judged
       fork
         begin
           send(0, 40, number);
@@ -279,6 +289,8 @@
         end
       join
       number += 2;
+
+      // Read the state and the table while frames are judged
       fork
         begin
           send(1, 40, number);
@@ -376,10 +388,14 @@
   // Random traffic, register and table accesses and time jumps
   task automatic test_random_traffic(input int frames);
     int top[8];
+
+    // Configure eight streams
     for (int s = 0; s < 8; s++) begin
       configure(60 + s, $urandom_range(0, 7) != 0, $urandom_range(1, 32), $urandom_range(0, 3) == 0 ? 0 : $urandom_range(2, 40));
       top[s] = $urandom_range(0, 65535);
     end
+
+    // Send numbers near each stream's top on every context
     stat_ready_percent = 50;
     drivers_done = 0;
     fork
@@ -387,13 +403,13 @@
         fork
           automatic int context_index = c;
           for (int n = 0; n < frames; n++) begin
-            int s;
+            int slot;
             int number;
-            s = $urandom_range(0, 7);
-            if ($urandom_range(0, 3) == 0) top[s] = (top[s] + 1) & 32'hFFFF;
-            number = (top[s] - $urandom_range(0, 40) + $urandom_range(0, 3)) & 32'hFFFF;
+            slot = $urandom_range(0, 7);
+            if ($urandom_range(0, 3) == 0) top[slot] = (top[slot] + 1) & 32'hFFFF;
+            number = (top[slot] - $urandom_range(0, 40) + $urandom_range(0, 3)) & 32'hFFFF;
             if ($urandom_range(0, 200) == 0) number = $urandom_range(0, 65535);
-            send(context_index, 60 + s, number, $urandom_range(0, 30) != 0);
+            send(context_index, 60 + slot, number, $urandom_range(0, 30) != 0);
             if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 6));
             if ($urandom_range(0, 300) == 0) begin
               step_ns = 1024;
@@ -404,6 +420,8 @@
           end
         join_none
       end
+
+      // Access registers and tables meanwhile
       begin
         logic [31:0] rdata;
         logic [127:0] table_data;
@@ -422,6 +440,7 @@
         end
       end
     join
+
     wait (drivers_done == NUM_RX_CONTEXTS);
     stat_ready_percent = 80;
   endtask
