@@ -197,11 +197,15 @@ module tb;
         windows[w].resp_rdata <= '0;
       end else begin
         windows[w].resp_valid <= 1'b0;
+
+        // Take a request
         if (windows[w].req_valid && windows[w].req_ready) begin
           int offset;
           int key;
           offset = int'(windows[w].req_addr);
           key = w * 1024 + offset;
+
+          // Check it against the APB access
           window_requests++;
           if (!(apb_psel && apb_penable) || int'(apb_paddr[15:12]) != w
               || apb_paddr[11:2] != windows[w].req_addr || apb_pwrite != windows[w].req_write
@@ -209,6 +213,8 @@ module tb;
             fail($sformatf("window %0d request does not match the APB access", w));
           end
           if (pending) fail($sformatf("window %0d second request before the response", w));
+
+          // Answer from the window store
           response_error = 1'b0;
           response_data = '0;
           if (windows[w].req_write) begin
@@ -225,6 +231,8 @@ module tb;
           pending = 1'b1;
           countdown = rand_range(1, window_max_latency);
         end
+
+        // Respond after the latency
         if (pending) begin
           countdown--;
           if (countdown == 0) begin
@@ -234,6 +242,8 @@ module tb;
             windows[w].resp_rdata <= response_data;
           end
         end
+
+        // Drive a random ready
         windows[w].req_ready <= rand_range(0, 99) < window_ready_percent;
       end
     end
@@ -267,6 +277,8 @@ module tb;
         table_units[u].paused <= 1'b0;
       end else begin
         table_units[u].resp_valid <= 1'b0;
+
+        // Take a request
         if (table_units[u].req_valid && table_units[u].req_ready) begin
           int table_id;
           int index;
@@ -274,6 +286,8 @@ module tb;
           table_id = int'(table_units[u].req_table);
           index = int'(table_units[u].req_index);
           data = table_units[u].req_data;
+
+          // Check the owner and the commit order
           if (table_owner(table_id) != u) begin
             fail($sformatf("table %0d request reached unit %0d", table_id, u));
           end
@@ -300,6 +314,8 @@ module tb;
               fail($sformatf("write to lookup table %0d outside a commit", table_id));
             end
           end
+
+          // Answer from the unit store
           response_error = unit_refuses(table_id, index, table_units[u].req_write ? data : '0);
           response_data = '0;
           if (table_units[u].req_write) begin
@@ -311,6 +327,8 @@ module tb;
           pending = 1'b1;
           countdown = rand_range(1, table_max_latency);
         end
+
+        // Respond after the latency
         if (pending) begin
           countdown--;
           if (countdown == 0) begin
@@ -320,6 +338,7 @@ module tb;
             table_units[u].resp_data <= response_data;
           end
         end
+
         // Pause within the allowed delay, resume a little after release
         if (table_units[u].pause_request) begin
           release_countdown = -1;
@@ -336,6 +355,8 @@ module tb;
             else release_countdown--;
           end
         end
+
+        // Drive the pause and a random ready
         table_units[u].paused <= paused_now;
         table_units[u].req_ready <= rand_range(0, 99) < table_ready_percent;
       end
@@ -476,6 +497,8 @@ module tb;
     logic [31:0] expected_data;
     bit expect_window_request;
     bit expect_table_request;
+
+    // Decode the access
     irq_set = '0;
     irq_clear = '0;
     window = int'(apb_paddr[15:12]);
@@ -484,8 +507,12 @@ module tb;
     expected_data = '0;
     expect_window_request = 1'b0;
     expect_table_request = 1'b0;
+
+    // Check the handshake
     if (!(apb_psel && apb_penable)) fail("PREADY outside an access phase");
     if (!operational_previous) fail("PREADY while not operational");
+
+    // Predict the answer and its effects
     if (apb_pwrite && apb_pstrb != 4'hF) begin
       expected_error = 1'b1;
     end else if (window >= NUM_WINDOWS) begin
@@ -552,6 +579,8 @@ module tb;
         default: expected_error = 1'b1;
       endcase
     end
+
+    // Compare the answer
     if (apb_pslverr !== expected_error) begin
       fail($sformatf("%s %04h: PSLVERR %0b, expected %0b", apb_pwrite ? "write" : "read", apb_paddr,
                      apb_pslverr, expected_error));
@@ -559,6 +588,8 @@ module tb;
     if (!apb_pwrite && !expected_error && apb_prdata !== expected_data) begin
       fail($sformatf("read %04h: %08h, expected %08h", apb_paddr, apb_prdata, expected_data));
     end
+
+    // Check the requests it made downstream
     if (window_requests != int'(expect_window_request)) begin
       fail($sformatf("access %04h made %0d window requests", apb_paddr, window_requests));
     end
@@ -589,7 +620,7 @@ module tb;
         fail("PSLVERR without PREADY");
       end
 
-      // Commit sequence
+      // Follow the commit sequence
       m_commit_phase_previous = m_commit_phase;
       if (m_commit_phase == 1) begin
         if (pause_requested()) begin
@@ -614,7 +645,7 @@ module tb;
       end
       if (m_commit_phase == 0 && pause_requested()) fail("pause_request outside a commit");
 
-      // Interrupt status and line, set by every clock of an event while operational
+      // Set the interrupt status on every clock of an event while operational, then check the line
       if (operational_previous) begin
         irq_set[NUM_IRQ-1:0] |= m_sources_previous;
       end else begin
@@ -747,11 +778,13 @@ module tb;
     for (int offset = 0; offset < 'h1C; offset++) begin
       apb_access(1'b0, 16'(offset * 4), '0, 4'h0);
     end
+
     $display("apb_basic: scratch with random wait states");
     for (int round = 0; round < 200; round++) begin
       if (rand_range(0, 1) == 0) apb_write(ADDR_SCRATCH, rand32());
       else apb_read(ADDR_SCRATCH, data);
     end
+
     $display("apb_basic: low address bits are ignored");
     apb_write(ADDR_SCRATCH + 16'd3, 32'h1234_5678);
     apb_read(ADDR_SCRATCH + 16'd1, data);
@@ -768,6 +801,7 @@ module tb;
     expect_refused("read of unmapped global offset");
     apb_access(1'b0, 16'h3C00, '0, 4'h0);
     expect_refused("read of an offset the unit does not map");
+
     $display("pslverr: read-only registers");
     for (int index = 0; index < 6; index++) begin
       logic [15:0] addresses[6];
@@ -777,6 +811,7 @@ module tb;
     end
     apb_write(16'h5A00, 32'h1);
     expect_refused("write to a read-only register of a unit");
+
     $display("pslverr: partial strobes");
     apb_access(1'b1, ADDR_SCRATCH, 32'hDEAD_BEEF, 4'h7);
     expect_refused("partial write to SCRATCH");
@@ -784,6 +819,7 @@ module tb;
     expect_refused("partial write to a unit");
     apb_access(1'b1, ADDR_SCRATCH, 32'hDEAD_BEEF, 4'h0);
     expect_refused("write without strobes");
+
     $display("pslverr: table commands");
     select_entry(20, 0);
     table_command(CODE_READ);
@@ -813,6 +849,7 @@ module tb;
     load_data({REFUSE_MARK, 120'h0});
     table_command(CODE_DIRECT);
     expect_refused("direct write the unit refuses");
+
     $display("pslverr: 17th staged write and commit while a commit runs");
     for (int index = 0; index < STAGE_DEPTH; index++) begin
       stage_write(4, index, random_entry(1'b0));
@@ -844,6 +881,7 @@ module tb;
       end
     join
     if (last_wait < 200) fail($sformatf("access completed after %0d clocks", last_wait));
+
     $display("not_operational: reset, then an access in the first clock after init");
     rst_n <= 1'b0;
     operational <= 1'b0;
@@ -898,6 +936,7 @@ module tb;
       expect_ok($sformatf("read of table %0d", table_id));
       apb_read(ADDR_TABLE_DATA0 + 16'd12, data);
     end
+
     $display("table_access: direct writes to calendars and gate lists");
     for (int round = 0; round < 40; round++) begin
       int table_id;
@@ -910,6 +949,7 @@ module tb;
       table_command(CODE_READ);
       for (int word = 0; word < 4; word++) apb_read(ADDR_TABLE_DATA0 + 16'(4 * word), data);
     end
+
     $display("table_access: random reads");
     for (int round = 0; round < 60; round++) begin
       int table_id;
@@ -939,14 +979,17 @@ module tb;
     logic [31:0] data;
     $display("commit: empty commit");
     run_commit(0, 1'b0);
+
     $display("commit: immediate pauses");
     pause_max_delay = 0;
     run_commit(16, 1'b0);
     pause_max_delay = 62;
+
     $display("commit: random sizes, delays and refusals");
     for (int round = 0; round < 12; round++) begin
       run_commit(rand_range(1, 16), 1'b1);
     end
+
     $display("commit: 16 staged writes then a refused 17th");
     for (int entry = 0; entry < STAGE_DEPTH; entry++) begin
       stage_write(lookup_table(), 0, random_entry(1'b0));
@@ -955,12 +998,14 @@ module tb;
     expect_refused("17th staged write");
     apb_write(ADDR_COMMIT, 1);
     wait_commit();
+
     $display("commit: stage clear discards the staged writes");
     stage_write(1, 5, random_entry(1'b0));
     apb_write(ADDR_CONTROL, 1);
     apb_read(ADDR_TABLE_STATUS, data);
     if (data[12:8] != 0) fail("stage clear left entries");
     run_commit(3, 1'b0);
+
     $display("commit: read back every written entry");
     foreach (expected_store[key]) begin
       select_entry(key / 4096, key % 4096);
@@ -990,6 +1035,7 @@ module tb;
         end
       end
     end
+
     $display("commit_timing: longest pause %0d clocks", max_pause_seen);
     if (max_pause_seen != 114) fail($sformatf("longest pause %0d, stated 114", max_pause_seen));
   endtask
@@ -1011,6 +1057,7 @@ module tb;
       if (data[0] || !data[1]) fail($sformatf("read finished before the commit, status %08h", data));
       $display("commit_collide: read waited %0d clocks", read_wait);
     end
+
     $display("commit_collide: staging during a commit waits too");
     stage_write(4, 1, random_entry(1'b0));
     apb_write(ADDR_COMMIT, 1);
@@ -1021,6 +1068,7 @@ module tb;
     apb_write(ADDR_COMMIT, 1);
     expect_refused("commit during a commit");
     wait_commit();
+
     $display("commit_collide: direct write during a commit");
     apb_write(ADDR_COMMIT, 1);
     select_entry(7, 100);
@@ -1049,6 +1097,7 @@ module tb;
         default: wait_cycles(rand_range(0, 5));
       endcase
     end
+
     $display("irq: commit done, commit error and stage overflow");
     apb_write(ADDR_IRQ_ENABLE, 32'h7_0000);
     apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
@@ -1068,6 +1117,7 @@ module tb;
     apb_read(ADDR_IRQ_STATUS, data);
     if (data[18:16] != 3'b100) fail($sformatf("status after an overflow %05h", data));
     apb_write(ADDR_CONTROL, 1);
+
     $display("irq: clear and set in the same clock");
     apb_write(ADDR_IRQ_ENABLE, 32'hFFFF);
     for (int round = 0; round < 50; round++) begin
@@ -1116,6 +1166,7 @@ module tb;
       expect_status(expected, $sformatf("after an event on source %0d", bit_index));
     end
     if (irq !== 1'b0) fail("irq high with every enable clear");
+
     $display("irq_w1c: writing 0 clears nothing, writing 1 clears only that bit");
     apb_write(ADDR_IRQ_STATUS, 0);
     expect_status(32'hFFFF, "after writing 0");
@@ -1133,6 +1184,7 @@ module tb;
         expect_status(expected, "after random events");
       end
     end
+
     $display("irq_w1c: a bit stays set until cleared");
     apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
     pulse_sources(16'h8001, 1);
@@ -1163,12 +1215,14 @@ module tb;
       expect_irq(1'b0, $sformatf("only bit %0d set and it is disabled", bit_index));
       apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
     end
+
     $display("irq_enable: commit done enabled alone");
     apb_write(ADDR_IRQ_ENABLE, 32'h1_0000);
     run_commit(1, 1'b0);
     expect_irq(1'b1, "after a commit with COMMIT_DONE enabled");
     apb_write(ADDR_IRQ_STATUS, 32'h1_0000);
     expect_irq(1'b0, "after clearing COMMIT_DONE");
+
     $display("irq_enable: enabling a bit that is already set raises irq");
     apb_write(ADDR_IRQ_ENABLE, 0);
     pulse_sources(16'h0400, 1);
@@ -1226,6 +1280,7 @@ module tb;
         expect_status(0, "event in the clock before the clear");
       end
     end
+
     $display("irq_clear_event: events in two clocks around the clear");
     for (int offset = -1; offset <= 0; offset++) begin
       bit_mask = 16'hA5C3;
@@ -1233,6 +1288,7 @@ module tb;
       expect_status(32'(bit_mask), $sformatf("two-clock event from offset %0d", offset));
       apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
     end
+
     $display("irq_clear_event: a clear of other bits in the clock of an event");
     pulse_sources(16'h00F0, 1);
     clear_with_event(16'h000F, 0, 1);
@@ -1259,6 +1315,7 @@ module tb;
     #0.2;
     operational = 1'b1;
     expect_status(0, "events while not operational");
+
     $display("irq_not_operational: irq falls with operational and the status is kept");
     pulse_sources(16'h0101, 1);
     expect_irq(1'b1, "enabled events while operational");
@@ -1272,6 +1329,7 @@ module tb;
     expect_irq(1'b1, "clock after operational rose");
     expect_status(32'h0101, "status kept across the low operational");
     apb_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+
     $display("irq_not_operational: an event in the first operational clock counts, one before does not");
     @(posedge clk);
     #0.2;
@@ -1310,6 +1368,7 @@ module tb;
       #0.2;
     end
     rst_n = 1'b1;
+
     $display("irq_reset: events during the sweep set nothing");
     for (int clock = 0; clock < 40; clock++) begin
       irq_sources = NUM_IRQ'(rand32());
@@ -1318,6 +1377,7 @@ module tb;
       if (irq !== 1'b0) fail("irq high during the sweep");
     end
     irq_sources = '0;
+
     $display("irq_reset: status and enable read 0 in the first clock after the sweep");
     apb_psel = 1'b1;
     apb_penable = 1'b0;
@@ -1338,6 +1398,7 @@ module tb;
     apb_penable = 1'b0;
     apb_read(ADDR_IRQ_ENABLE, last_rdata);
     if (last_rdata !== 32'h0) fail($sformatf("IRQ_ENABLE %08h after reset", last_rdata));
+
     $display("irq_reset: events after the reset");
     pulse_sources(16'h2000, 1);
     expect_irq(1'b0, "event after reset with enables cleared");
@@ -1414,6 +1475,7 @@ module tb;
     rst_n <= 1'b1;
     wait_cycles(20);
     if (pause_requested()) fail("pause_request after reset");
+
     $display("reset_mid: access in the first clock after init");
     apb_psel <= 1'b1;
     apb_penable <= 1'b0;
@@ -1430,6 +1492,7 @@ module tb;
     if (apb_prdata != 0) fail($sformatf("TABLE_STATUS after reset %08h", apb_prdata));
     apb_psel <= 1'b0;
     apb_penable <= 1'b0;
+
     $display("reset_mid: reset during a forwarded access");
     window_max_latency = 30;
     fork
@@ -1448,6 +1511,7 @@ module tb;
     wait_cycles(10);
     operational <= 1'b1;
     window_max_latency = 6;
+
     $display("reset_mid: traffic after the reset");
     for (int round = 0; round < 300; round++) begin
       random_operation();
@@ -1472,7 +1536,10 @@ module tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
     void'(rand32());
+
     $display("tb_regs: test %s seed %0d", test_name, seed);
+
+    // Start idle in reset
     rst_n = 1'b0;
     operational = 1'b0;
     apb_psel = 1'b0;
@@ -1483,11 +1550,15 @@ module tb;
     apb_pstrb = '0;
     apb_pprot = '0;
     irq_sources = '0;
+
+    // Release the reset, then go operational
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(10);
     operational <= 1'b1;
     wait_cycles(2);
+
+    // Run the test
     case (test_name)
       "apb_basic": test_apb_basic();
       "pslverr": test_pslverr();
@@ -1508,6 +1579,7 @@ module tb;
       default: $fatal(1, "ERROR unknown test %s", test_name);
     endcase
     wait_cycles(20);
+
     $display("tb_regs: %0d commits, longest pause %0d clocks, %0d cycles", commits_done, max_pause_seen, cycle);
     if (error_count != 0) begin
       $fatal(1, "ERROR test %s failed with %0d errors", test_name, error_count);
