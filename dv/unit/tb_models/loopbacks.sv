@@ -71,7 +71,8 @@ module loop_can_block
       abandoned[c] = 0;
     end
 
-    // Take frames from the receive handover; a reset drops the frame in progress
+    // Take frames from the receive handover
+    // A reset drops the frame in progress.
     always @(posedge clk) begin
       if (rst_n !== 1'b1) begin
         rx_open[c] = null;
@@ -101,8 +102,9 @@ module loop_can_block
     end
 
     // Hand frames to the controller, holding each beat until it is taken
-  // A reset abandons the frame in progress.
+    // A reset abandons the frame in progress.
     always @(posedge clk) begin
+      // Take the accepted beat
       if (rst_n !== 1'b1) begin
         if (tx_beat[c] > 0) begin
           void'(tx_queue[c].pop_front());
@@ -116,7 +118,11 @@ module loop_can_block
           tx_beat[c] = 0;
         end
       end
+
+      // Count the clocks held without ready
       if (can_tx_valid[c] === 1'b1 && can_tx_ready[c] !== 1'b1) ready_low_clocks[c]++;
+
+      // Drive the next beat
       if (rst_n !== 1'b1) begin
         can_tx_valid[c] <= 1'b0;
       end else if (!(can_tx_valid[c] === 1'b1 && can_tx_ready[c] !== 1'b1)) begin
@@ -144,6 +150,8 @@ module loop_can_block
           can_tx_valid[c] <= 1'b0;
         end
       end
+
+      // Record the transmit status
       if (can_tx_status_valid[c] === 1'b1) begin
         status_record_t status;
         status.tag = can_tx_status_tag[c];
@@ -151,6 +159,7 @@ module loop_can_block
         status.sim_ns = $realtime;
         statuses[c].push_back(status);
       end
+
       can_tx_abort_request[c] <= abort[c];
     end
   end
@@ -421,6 +430,7 @@ module loop_host_block #(
     end
   end
 
+  // Answer one register access
   function automatic bit access(bit write, logic [15:0] address, logic [31:0] wdata, output logic [31:0] rdata);
     rdata = '0;
     if (address >= PLAIN && address < PLAIN + 16'h40) begin

@@ -14,8 +14,8 @@ module tb;
   localparam int WATCHDOG_CYCLES = 40_000_000;
   localparam real CLOCK_NS = 3.0;
 
-  // Longest wait of an express frame behind a preemptable one, in bytes:
-  // header, a 60-byte fragment, 59 bytes that cannot be cut off, FCS and gap
+  // Longest wait of an express frame behind a preemptable one, in bytes
+  // It adds the header, a 60-byte fragment, 59 bytes that cannot be cut off, the FCS and the gap.
   localparam int EXPRESS_WAIT_BYTES = 8 + 60 + 59 + 4 + 12;
 
   logic  clk = 1'b0;
@@ -388,9 +388,9 @@ module tb;
     can_node nodes[4];
     bit [28:0] expected_ids[4] = '{29'h100, 29'h200, (29'h200 << 18) | 29'h155, 29'h300};
     bit expected_ide[4] = '{1'b0, 1'b0, 1'b1, 1'b0};
-    // Worst-case bit counts from SOF to the end of EOF, intermission excluded:
-    // FD base 64 bytes with BRS 31 nominal and 678 data bits, classic base 0 bytes 52,
-    // classic extended 2 bytes 97, classic base 8 bytes 132
+    // Worst-case bit counts from SOF to the end of EOF, without the intermission
+    // An FD base frame of 64 bytes with BRS takes 31 nominal and 678 data bits. Classic frames take
+    // 52 bits (base, 0 bytes), 97 bits (extended, 2 bytes) and 132 bits (base, 8 bytes).
     real expected_ns[4] = '{31 * 2000.0 + 678 * 500.0, 52 * 2000.0, 97 * 2000.0, 132 * 2000.0};
 
     $display("can_arbitration: four nodes queue at once at 500 kbit/s and 2 Mbit/s");
@@ -411,6 +411,8 @@ module tb;
       real on_bus = frame.eof_ns - frame.sof_ns;
       $display("can_arbitration: frame %0d id 0x%0h ide %0d sof %0.0f ns eof %0.0f ns", i, frame.id, frame.ide,
                frame.sof_ns, frame.eof_ns);
+
+      // Check the order, the length and the timing
       check(frame.id == expected_ids[i] && frame.ide == expected_ide[i],
             $sformatf("frame %0d has id 0x%0h ide %0d, expected 0x%0h ide %0d", i, frame.id, frame.ide,
                       expected_ids[i], expected_ide[i]));
@@ -423,6 +425,8 @@ module tb;
       end
       check(near(real'(frame.timestamp), frame.sof_ns - bus.log[0].sof_ns + real'(bus.log[0].timestamp), 6.0),
             $sformatf("frame %0d timestamp %0d does not follow its SOF", i, frame.timestamp));
+
+      // Check the handover
       if (i < u_can_block.rx_frames[0].size()) begin
         can_frame handed = u_can_block.rx_frames[0][i];
         check(handed.same_content(frame) && handed.timestamp == frame.timestamp,
@@ -431,6 +435,8 @@ module tb;
         check(handed.header_taken_ns >= frame.eof_ns, $sformatf("frame %0d handed over before its EOF", i));
       end
     end
+
+    // Check the handover times
     foreach (bus.controller.handed[i]) begin
       check(bus.controller.handed[i].handover_ns >= bus.controller.handed[i].header_taken_ns
             && bus.controller.handed[i].handover_ns > 0.0, $sformatf("handover %0d has no handover time", i));
@@ -451,6 +457,7 @@ module tb;
     bus.start_measure();
     #10.0e6;
     load = bus.load_percent();
+
     $display("can_babbler: bus load %0.3f %% over 10 ms, babbler %0d frames, periodic node %0d sent, %0d waiting",
              load, babbler.frames_sent, victim.frames_sent, victim.pending.size());
     check(load >= 99.99 && load <= 100.001, $sformatf("babbler bus load %0.3f %%, expected 100 %%", load));
@@ -481,6 +488,7 @@ module tb;
     #40.0e6;
     periodic_load = periodic_bus.load_percent();
     random_load = random_bus.load_percent();
+
     $display("can_load: measured %0.2f %% and %0.2f %% over 40 ms, %0d and %0d frames", periodic_load, random_load,
              periodic_bus.frames_on_bus, random_bus.frames_on_bus);
     check(near(periodic_load, 80.0, 3.0), $sformatf("periodic load %0.2f %%, target 80 %%", periodic_load));
@@ -533,6 +541,7 @@ module tb;
     retries = 0;
     foreach (noisy.log[i]) retries += noisy.log[i].retries;
     foreach (noisy.nodes[n]) foreach (noisy.nodes[n].pending[i]) retries += noisy.nodes[n].pending[i].retries;
+
     $display("can_error_retry: noisy bus %0d frames, %0d error frames, %0d retries", noisy.log.size(),
              noisy.error_frames, retries);
     check(noisy.error_frames > 0, "no error frame on the noisy bus");
@@ -578,11 +587,15 @@ module tb;
     $display("can_transmit: one buffer, a stalled handover and background traffic");
     u_can.vif[0].tx_buffers = 1;
     u_can.vif[0].tx_stall_percent = 40;
+
+    // Start a background node
     void'(bus.add_periodic(29'h700, 1'b0, 1'b0, 1'b0, 8, 500.0e3, 0.0));
     bus.nodes[bus.nodes.size()-1].start_ns = 0.0;
     fork
       bus.nodes[bus.nodes.size()-1].run();
     join_none
+
+    // Queue eight frames behind it
     start = bus.controller.taken.size();
     for (int i = 0; i < 8; i++) begin
       bit ide = (i % 3 == 2);
@@ -591,6 +604,8 @@ module tb;
       queued.push_back(make_can(id, ide, fdf, fdf, (5 * i + 3) % 16, 4'(4 + i)));
       u_can_block.tx_queue[0].push_back(queued[i]);
     end
+
+    // Wait for the statuses, then check the frames and their order
     while (u_can_block.statuses[0].size() < 11 && $realtime < 30.0e6) #1000;
     check(u_can_block.statuses[0].size() == 11, $sformatf("%0d statuses, expected 11", u_can_block.statuses[0].size()));
     check(bus.controller.taken.size() == start + 8, "the controller did not take eight frames");
@@ -610,6 +625,7 @@ module tb;
       check(bus.controller.taken[start+i].same_content(queued[i]), $sformatf("frame with tag %0d changed: %s, sent %s",
             queued[i].tag, bus.controller.taken[start+i].describe(), queued[i].describe()));
     end
+
     check(u_can_block.ready_low_clocks[0] > 0, "the handover was never stalled");
     check(u_can.vif[0].protocol_errors == 0, "handover protocol errors reported");
   endtask
@@ -714,6 +730,7 @@ module tb;
         fail($sformatf("handed frame %0d (%s) did not reach the block in order", i, frame.describe()));
       end
     end
+
     $display("can_reset: %0d resets, %0d receive frames cut, %0d whole; %0d transmit frames abandoned, %0d dropped by the controller",
              resets, cut, matched, u_can_block.abandoned[0], controller.frames_cut_by_reset);
     check(resets == 4, $sformatf("only %0d resets found a handover in mid-frame", resets));
@@ -806,6 +823,7 @@ module tb;
       check(port.reassembly_errors == 0, "reassembly errors reported");
       check(u_eth.vif[0].protocol_errors == 0, "client protocol errors reported");
     end
+
     $display("mac_preemption: %0d preemptable frames fragmented, longest express wait %0.0f ns", fragmented, worst_wait);
     check(fragmented >= 4, $sformatf("only %0d preemptable frames were fragmented", fragmented));
   endtask
@@ -842,6 +860,7 @@ module tb;
     check(port.hold_count() == 6, $sformatf("%0d hold records, expected 6", port.hold_count()));
     for (int h = 0; h < port.hold_count() && h < hold_rise_ns[1].size(); h++) begin
       hold_record_t record = port.hold_record(h);
+
       $display("mac_hold: hold %0d rose at %0.0f ns, wire free of preemptable traffic after %0.0f ns%s", h,
                record.rise_ns, record.idle_ns, record.cut ? ", fragment cut" : "");
       check(record.idle_ns >= 0.0 && record.idle_ns <= EXPRESS_WAIT_BYTES * BYTE_NS + 2 * BYTE_NS,
@@ -968,6 +987,7 @@ module tb;
       end
     end
     delivered_count = delivered[0].size() + delivered[1].size();
+
     $display("link_receive: %0d sent, %0d lost, %0d duplicated, %0d errored, %0d delivered", link.frames_in, link.lost,
              link.duplicated, link.errored, delivered_count);
     check(delivered_count == link.delivered, "the receive lanes got a different count than the link delivered");
@@ -1003,15 +1023,20 @@ module tb;
 
   frame_fields field_table[int];
 
+  // Queue a frame and remember the fields the capture must decode
   task automatic add_field_frame(int port, int lane, int label, int vid, int pcp, int rtag_sequence, int ethertype,
                                  int ptp_type, int ptp_sequence, int length);
     eth_frame frame = new();
     frame_fields fields = new();
     int offset;
+
+    // Write the addresses
     repeat (6) frame.data.push_back(8'h02);
     frame.data.push_back(8'h02);
     repeat (4) frame.data.push_back(8'h00);
     frame.data.push_back(byte'(label));
+
+    // Add the VLAN tag and the R-TAG
     if (vid >= 0) begin
       frame.data.push_back(8'h81);
       frame.data.push_back(8'h00);
@@ -1026,6 +1051,8 @@ module tb;
       frame.data.push_back(byte'(rtag_sequence >> 8));
       frame.data.push_back(byte'(rtag_sequence));
     end
+
+    // Add the EtherType and the payload header
     frame.data.push_back(byte'(ethertype >> 8));
     frame.data.push_back(byte'(ethertype));
     offset = frame.data.size();
@@ -1044,6 +1071,8 @@ module tb;
       frame.data.push_back(8'h01);
       repeat (15) frame.data.push_back(8'h00);
     end
+
+    // Pad, then record the fields
     while (frame.data.size() < length) frame.data.push_back(byte'(frame.data.size()));
     fields.vid = vid;
     fields.pcp = (vid >= 0) ? pcp : ABSENT;
@@ -1165,7 +1194,7 @@ module tb;
       return;
     end
 
-    // Header fields against the expectation line
+    // Compare the header fields with the expectation line
     check(size >= 60 && size <= 1518, $sformatf("%s: %0d bytes", label, size));
     check({bytes[0], bytes[1], bytes[2], bytes[3], bytes[4], bytes[5]} == frame.destination, {label, ": destination"});
     check({bytes[12], bytes[13]} == 16'h8100 && {bytes[16], bytes[17]} == 16'hF1C1 && {bytes[22], bytes[23]} == 16'h88B5,
@@ -1257,6 +1286,7 @@ module tb;
     foreach (names[i]) begin
       ingress_case loaded = new();
       check(loaded.load("dv/tests/cases", names[i]), {"cannot load case ", names[i]});
+
       $display("cases_readback: %s, %0d frames: %s", names[i], loaded.frames.size(), loaded.description);
       check(loaded.frames.size() > 0, {"case ", names[i], " has no frames"});
       foreach (loaded.frames[f]) check_case_frame(names[i], loaded.frames[f]);
@@ -1279,6 +1309,8 @@ module tb;
            && $realtime < 5.0e6) #1000;
     check(u_eth_block.rx_frames[0][0].size() == expected[0] && u_eth_block.rx_frames[0][1].size() == expected[1],
           "not every case frame arrived");
+
+    // Compare the case frames in lane order
     begin
       int index[2];
       index[0] = expected[0] - frames_per_lane[0];
@@ -1296,6 +1328,7 @@ module tb;
         end
       end
     end
+
     $display("cases_readback: %0d frames of %0d cases driven and received", total, cases.size());
   endtask
 
@@ -1429,6 +1462,7 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = {"build/sim/tb_models/out/", test_name};
     void'($urandom(seed));
+
     $display("tb_models: test %s seed %0d", test_name, seed);
     if ($system({"mkdir -p ", outdir}) != 0) fail({"cannot create ", outdir});
 
@@ -1466,6 +1500,7 @@ module tb;
       check(u_can.vif[c].protocol_errors == 0, $sformatf("channel %0d handover protocol errors", c));
       check(u_can.bus[c].collisions == 0, $sformatf("channel %0d ID collisions", c));
     end
+
     $display("tb_models: %0d checks, %0d errors, %0.3f ms simulated", checks, errors, $realtime / 1.0e6);
     if (checks == 0) fail("no check ran");
     if (errors == 0) begin
