@@ -298,7 +298,7 @@ module tb;
     apply_step = m_armed && !apply_set && (m_linear + increment >= m_step_target
                                              || m_linear + increment < m_linear);
 
-    // Pulse output from this clock's linear time
+    // Drive the pulse from this clock's linear time
     pulse_enabled = operational_now && m_pulse_enable;
     if (!pulse_enabled) begin
       m_pulse_out = 1'b0;
@@ -317,7 +317,7 @@ module tb;
       m_pulse_out = 1'b0;
     end
 
-    // Next time
+    // Compute the next time
     next_fraction = fraction_sum[31:0];
     if (apply_set) begin
       next_seconds = m_set_seconds;
@@ -368,7 +368,7 @@ module tb;
       m_step_valid = 1'b0;
     end
 
-    // Register access of this clock
+    // Apply this clock's register access
     if (accept) begin
       if (write) begin
         if (write_ok) begin
@@ -414,7 +414,7 @@ module tb;
       end
     end
 
-    // Arithmetic jobs finish
+    // Finish the arithmetic jobs
     if (m_job == JOB_SET && cycle == m_job_start + SET_LATENCY) begin
       m_job = JOB_NONE;
     end
@@ -441,9 +441,11 @@ module tb;
     if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "ERROR watchdog: test ran past %0d cycles", WATCHDOG_CYCLES);
     end
+
     if (!rst_n) begin
       model_reset();
     end else if (model_valid) begin
+      // Compare the time views, then follow the design
       if (time_bus.seconds !== m_seconds || time_bus.nanos !== 30'(m_nanos)
           || time_bus.fraction !== m_fraction || time_bus.linear_ns !== m_linear) begin
         fail($sformatf("time %0d.%09d frac %08h linear %0d, expected %0d.%09d frac %08h linear %0d",
@@ -458,6 +460,8 @@ module tb;
         fail($sformatf("monotonic %0d, expected %0d", time_bus.monotonic_ns, m_monotonic));
         m_monotonic = time_bus.monotonic_ns;
       end
+
+      // Compare the outputs
       if (time_ns !== m_linear[31:0]) begin
         fail($sformatf("time_ns %0d, expected %0d", time_ns, m_linear[31:0]));
       end
@@ -470,6 +474,8 @@ module tb;
       if (pulse_out !== m_pulse_out) begin
         fail($sformatf("pulse_out %0b, expected %0b (linear %0d)", pulse_out, m_pulse_out, m_linear));
       end
+
+      // Compare register responses
       if (csr.resp_valid) begin
         if (expected_responses.size() == 0) begin
           fail("response without a request");
@@ -482,6 +488,8 @@ module tb;
           end
         end
       end
+
+      // Advance the model
       accept = csr.req_valid && csr.req_ready;
       model_step(accept, csr.req_write, int'(csr.req_addr), csr.req_wdata, operational);
     end
@@ -605,6 +613,7 @@ module tb;
     end
     csr_read(REG_INCREMENT_NS, data);
     if (data != 3) fail($sformatf("INCREMENT_NS reset value %0d", data));
+
     $display("reset_values: time runs from zero at 3 ns per clock");
     wait_cycles(100);
     csr_read(REG_TIME_NANOS, data);
@@ -622,10 +631,12 @@ module tb;
         nanos = 2;
         fraction = 32'hFFFF_FFFF;
       end
+
       $display("increment_rate: increment %0d ns + %08h", nanos, fraction);
       set_increment(nanos, fraction);
       wait_cycles(rand_range(50, 400));
     end
+
     $display("increment_rate: fraction staged without the nanosecond write has no effect");
     csr_write(REG_INCREMENT_FRACTION, 32'h8000_0000);
     wait_cycles(100);
@@ -637,9 +648,11 @@ module tb;
     $display("ptp_carry: nanoseconds carry into the low seconds word");
     set_time(48'h0000_FFFF_FFFF, 999_999_700);
     wait_cycles(200);
+
     $display("ptp_carry: seconds wrap at 2^48");
     set_time(48'hFFFF_FFFF_FFFF, 999_999_800);
     wait_cycles(200);
+
     $display("ptp_carry: large increment with fraction across second boundaries");
     set_increment(250, 32'hC000_0000);
     set_time(48'd12345, 999_990_000);
@@ -676,6 +689,7 @@ module tb;
       target = linear + rand_range(400, 3000);
       step_seconds = (round % 3 == 0) ? 0 : rand_range(0, 5);
       step_nanos = (round % 2 == 0) ? rand_range(999_990_000, 999_999_999) : rand_range(0, 999_999_999);
+
       $display("step_forward: target %0d, offset %0d.%09d", target, step_seconds, step_nanos);
       arm_step(target, step_seconds, step_nanos, 1'b0);
       wait_step_applied(5000);
@@ -697,6 +711,7 @@ module tb;
       target = linear + rand_range(300, 2000);
       step_seconds = rand_range(0, 3);
       step_nanos = (round % 2 == 0) ? rand_range(999_000_000, 999_999_999) : rand_range(0, 1000);
+
       $display("step_backward: target %0d, offset -%0d.%09d", target, step_seconds, step_nanos);
       arm_step(target, step_seconds, step_nanos, 1'b1);
       wait_step_applied(5000);
@@ -759,6 +774,7 @@ module tb;
     logic [31:0] fractions[4] = '{32'h0, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
     longint signed second;
     second = longint'(NS_PER_SECOND);
+
     $display("step_edges: steps that land on each edge of the nanosecond range");
     for (int index = 0; index < 4; index++) begin
       int unsigned increment;
@@ -798,6 +814,7 @@ module tb;
     wait_step_applied(200);
     csr_read(REG_TIME_STATUS, status);
     if (status[3:1] != 3'b100) fail($sformatf("status after step %b", status[3:0]));
+
     $display("step_past: cancel while arming and while armed");
     arm_step(64'hFFFF_0000_0000_0000, 1, 0, 1'b0);
     wait_cycles(5);
@@ -811,6 +828,7 @@ module tb;
     if (status[2] != 1'b1) fail("step not armed");
     csr_write(REG_TIME_COMMAND, COMMAND_CANCEL);
     wait_cycles(60);
+
     $display("step_past: a time set while a step is armed");
     arm_step(64'd0, 0, 5, 1'b1);
     csr_write(REG_TIME_COMMAND, COMMAND_CANCEL);
@@ -844,16 +862,19 @@ module tb;
     csr_write(REG_PULSE_WIDTH, 100);
     csr_write(REG_PULSE_CONTROL, 1);
     wait_cycles(1000);
+
     $display("pulse: forward step skips edges");
     read_time(seconds, nanos, linear);
     arm_step(linear + 200, 0, 5_000, 1'b0);
     wait_step_applied(500);
     wait_cycles(400);
+
     $display("pulse: backward step delays the next edge");
     read_time(seconds, nanos, linear);
     arm_step(linear + 200, 0, 2_000, 1'b1);
     wait_step_applied(500);
     wait_cycles(1500);
+
     $display("pulse: edges and falls that land exactly on a clock");
     set_increment(3, 32'h0);
     set_time(48'd0, 0);
@@ -866,6 +887,7 @@ module tb;
     wait_cycles(1500);
     csr_write(REG_PULSE_WIDTH, 0);
     wait_cycles(500);
+
     $display("pulse: odd period with a fraction, then disable");
     set_increment(3, 32'h5555_5555);
     csr_write(REG_PULSE_PERIOD, 1001);
@@ -873,6 +895,7 @@ module tb;
     wait_cycles(2000);
     csr_write(REG_PULSE_CONTROL, 0);
     wait_cycles(100);
+
     $display("pulse: output idle while the block is not operational");
     csr_write(REG_PULSE_CONTROL, 1);
     others_ready <= 1'b0;
@@ -890,9 +913,11 @@ module tb;
     expect_error(1'b1, REG_TIME_LINEAR_LOW, 1);
     expect_error(1'b1, REG_STEP_OFFSET_LOW, 1);
     expect_error(1'b1, REG_TIME_STATUS, 1);
+
     $display("errors: nanoseconds out of range");
     expect_error(1'b1, REG_SET_NANOS, 1_000_000_000);
     expect_error(1'b1, REG_STEP_NANOS, 32'h8000_0000 | 32'd1_073_741_823);
+
     $display("errors: bad commands and busy refusals");
     expect_error(1'b1, REG_TIME_COMMAND, 0);
     expect_error(1'b1, REG_TIME_COMMAND, 3);
@@ -967,6 +992,7 @@ module tb;
     wait_cycles(300);
     rst_n <= 1'b0;
     wait_cycles(3);
+
     $display("reset_mid: access in the first clock after init");
     csr.req_valid <= 1'b1;
     csr.req_write <= 1'b0;
@@ -982,6 +1008,7 @@ module tb;
       @(posedge clk);
     end while (!csr.resp_valid);
     if (csr.resp_rdata != 0) fail($sformatf("status after reset %08h", csr.resp_rdata));
+
     $display("reset_mid: traffic after the reset");
     strict = 1'b0;
     for (int round = 0; round < 100; round++) begin
@@ -1003,17 +1030,24 @@ module tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
     void'(rand32());
+
     $display("tb_time_base: test %s seed %0d", test_name, seed);
+
+    // Start idle in reset
     rst_n = 1'b0;
     others_ready = 1'b1;
     csr.req_valid = 1'b0;
     csr.req_write = 1'b0;
     csr.req_addr = '0;
     csr.req_wdata = '0;
+
+    // Release the reset and wait for init
     wait_cycles(4);
     rst_n <= 1'b1;
     @(posedge clk);
     while (!operational) @(posedge clk);
+
+    // Run the test
     case (test_name)
       "reset_values": test_reset_values();
       "increment_rate": test_increment_rate();
@@ -1032,6 +1066,7 @@ module tb;
     endcase
     wait_cycles(20);
     if (expected_responses.size() != 0) fail("responses missing at the end");
+
     $display("tb_time_base: %0d steps and %0d sets applied, %0d cycles", applied_steps, applied_sets, cycle);
     if (error_count != 0) begin
       $fatal(1, "ERROR test %s failed with %0d errors", test_name, error_count);
