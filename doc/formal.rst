@@ -41,10 +41,10 @@ line that counts the passed and failed tests. The simulator and its options
 are set in ``tools/``.
 
 In a four-core run of the test command, the 21 proof tasks took 513 s of
-processor time together. The times of the egress scheduler and CAN egress
-tasks depend strongly on the load of the machine, and the longest of them
-(``egress_sched.hold``, ``egress_sched.express`` and ``can_egress.backlog``)
-each take two minutes or more of processor time on a core of their own.
+processor time together. The longest tasks (``egress_sched.hold``,
+``egress_sched.express`` and ``can_egress.backlog``) each take two minutes
+or more of processor time, and their wall times depend strongly on the load
+of the machine.
 
 Sizes
 -----
