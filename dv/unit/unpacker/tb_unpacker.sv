@@ -221,7 +221,7 @@ module tb;
     return random_record($urandom % 16, fdf);
   endfunction
 
-  // Lay out the frame; a frame below 60 bytes is padded
+  // Lay out the frame, padded to 60 bytes
   function automatic container_t build_container(int stream, record_t records[$], int version = 1,
                                                  int count_delta = 0, int bytes_field = -1, int frame_length = -1,
                                                  longint time_offset = RANDOM_TIME);
@@ -229,15 +229,20 @@ module tb;
     int total = 0;
     int position;
     longint unsigned time_value;
+
     // Place the container between 1 ms behind and 2 ms ahead of the time unless told
     if (time_offset == RANDOM_TIME) time_offset = longint'($urandom % 3000000) - 1000000;
     time_value = time_bus.linear_ns + longint'(time_offset);
     container.container_time = time_value;
+
+    // Size the frame
     foreach (records[r]) total += records[r].length;
     if (bytes_field < 0) bytes_field = total;
     if (frame_length < 0) frame_length = (40 + total < 60) ? 60 : 40 + total;
     container.length = frame_length;
     container.bytes = new[(frame_length > 40 + total) ? frame_length : 40 + total];
+
+    // Write the addresses, VLAN tag and R-TAG
     foreach (container.bytes[k]) container.bytes[k] = 8'h00;
     for (int k = 0; k < 12; k++) container.bytes[k] = 8'($urandom);
     {container.bytes[12], container.bytes[13]} = ETHERTYPE_VLAN;
@@ -246,16 +251,21 @@ module tb;
     container.sequence_id = $urandom % 65536;
     {container.bytes[20], container.bytes[21]} = 16'(container.sequence_id);
     {container.bytes[22], container.bytes[23]} = ETHERTYPE_CONTAINER;
+
+    // Write the container header
     container.bytes[24] = 8'(version);
     container.bytes[26] = 8'(stream);
     container.bytes[27] = 8'(records.size() + count_delta);
     {container.bytes[28], container.bytes[29]} = 16'(bytes_field);
     for (int k = 0; k < 8; k++) container.bytes[32+k] = time_value[63-8*k-:8];
+
+    // Copy the records
     position = 40;
     foreach (records[r]) begin
       foreach (records[r].bytes[k]) container.bytes[position+k] = records[r].bytes[k];
       position += records[r].length;
     end
+
     container.stream = stream;
     container.port = $urandom % 2;
     return container;
@@ -299,12 +309,16 @@ module tb;
       for (int c = 0; c < 6; c++) begin
         if (map.mask[c]) begin
           copy_t copy;
+
+          // Copy the record with its channel
           copy.container = number;
           copy.channel = c;
           copy.cells = (length + 31) / 32;
           copy.bytes = new[length];
           for (int k = 0; k < length; k++) copy.bytes[k] = 8'(byte_at(container, base + k));
           copy.bytes[1] = {3'(c), copy.bytes[1][4:0]};
+
+          // Build its descriptor
           copy.desc = '0;
           copy.desc.stream = 8'(container.stream);
           copy.desc.channel = 3'(c);
@@ -317,6 +331,8 @@ module tb;
           copy.desc.header.dlc = copy.bytes[2][7:4];
           copy.desc.launch_time = '0;
           copy.refused = 0;
+
+          // Plan its cells
           for (int p = 0; p < copy.cells; p++) alloc_plan.push_back(planned_copies);
           expected.push_back(copy);
           planned_copies++;
@@ -370,11 +386,14 @@ module tb;
       int cells;
       cell_t handles[$];
       int start_generation;
+
       // Check the reset flag as well as rst_n, whose new value is not yet seen in the clock of the request
       if (to_send.size() == 0 || in_reset || !rst_n || !operational) begin
         fabric_in.valid[VC_SCHEDULED] <= 1'b0;
         wait (to_send.size() != 0 && !in_reset && rst_n && operational);
       end
+
+      // Write the container into free cells
       container = to_send[0];
       driven_numbers.push_back(container.number);
       start_generation = generation;
@@ -387,6 +406,8 @@ module tb;
         owner[handle] = CELL_TB;
         handles.push_back(handle);
       end
+
+      // Send one flit per cell
       for (int c = 0; c < cells; c++) begin
         desc_unpacker_t desc;
         flit_t flit;
@@ -395,6 +416,8 @@ module tb;
           do @(posedge clk); while (chance(gap_in));
           if (generation != start_generation) break;
         end
+
+        // Build the flit
         desc = '0;
         flit = '0;
         desc.port = 1'(container.port);
@@ -413,6 +436,7 @@ module tb;
         if (generation != start_generation) break;
         owner[handles[c]] = CELL_DUT;
       end
+
       if (generation == start_generation) void'(to_send.pop_front());
     end
   endtask
@@ -461,6 +485,8 @@ module tb;
         last_alloc_cycle = cycle;
         alloc_pipe_valid[0] = 1;
         alloc_pipe_ok[0] = ok;
+
+        // Match the allocation with its planned copy
         if (alloc_plan.size() == 0) begin
           fail("allocation with no copy expected");
         end else begin
@@ -476,6 +502,8 @@ module tb;
           if (copy >= 0 && copy < expected.size() && buffer.alloc_account != account_t'(expected[copy].desc.stream))
             fail($sformatf("allocation on account %0d, expected %0d", buffer.alloc_account, expected[copy].desc.stream));
         end
+
+        // Hand out a free cell
         if (ok) begin
           cell_t handle;
           handle = pick_free_cell();
@@ -485,7 +513,7 @@ module tb;
         end
       end
 
-      // Writes, reads and frees of cells the unit owns
+      // Check writes, reads and frees of cells the unit owns
       if (buffer.write_valid && buffer.write_ready) begin
         if (owner[buffer.write_handle] != CELL_DUT) fail($sformatf("write of cell %0d not owned", buffer.write_handle));
         memory[buffer.write_handle] = buffer.write_data;
@@ -696,6 +724,7 @@ module tb;
 
   // Reset and bring up
   task automatic reset_block();
+    // Hold the block in reset
     generation++;
     in_reset = 1'b1;
     rst_n <= 1'b0;
@@ -705,6 +734,8 @@ module tb;
     tables.req_valid <= 1'b0;
     tables.pause_request <= 1'b0;
     repeat (5) @(posedge clk);
+
+    // Clear the models
     for (int c = 0; c < NUM_CELLS; c++) begin
       owner[c] = CELL_FREE;
       written[c] = 0;
@@ -726,6 +757,8 @@ module tb;
     total_bad = 0;
     total_copies = 0;
     total_refused = 0;
+
+    // Release the reset
     rst_n <= 1'b1;
     @(posedge clk);
     in_reset = 1'b0;
@@ -813,6 +846,8 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
+
+    // Start idle with a random time
     cycle = 0;
     errors = 0;
     checked = 0;
@@ -833,6 +868,8 @@ module tb;
     time_bus.step_valid = 1'b0;
     time_bus.step_offset = '0;
     fabric_in.flit <= '0;
+
+    // Bring the block up and run the test
     reset_block();
     bring_up();
     fork
@@ -840,6 +877,8 @@ module tb;
     join_none
     run_test();
     disable fork;
+
+    // Report the result
     if (checked == 0 && test_name != "registers") fail("no copy or container was checked");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
