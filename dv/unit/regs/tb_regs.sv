@@ -461,10 +461,14 @@ module tb;
     unit_access = 1'b0;
     table_id = int'(m_table_select);
     index = int'(m_table_index);
+
+    // Refuse a bad code or table
     if (code == 2'd0 || table_id >= NUM_TABLES || (code == CODE_STAGE && table_direct(table_id))
         || (code == CODE_DIRECT && !table_direct(table_id))) begin
       return 1'b1;
     end
+
+    // Stage an entry unless the stage is full
     if (code == CODE_STAGE) begin
       stage_entry_t entry;
       if (staged.size() == STAGE_DEPTH) begin
@@ -477,6 +481,8 @@ module tb;
       staged.push_back(entry);
       return 1'b0;
     end
+
+    // Read or write the unit directly
     unit_access = 1'b1;
     if (code == CODE_READ) begin
       if (index >= table_size(table_id)) return 1'b1;
@@ -1407,6 +1413,7 @@ module tb;
     expect_status(32'h2000, "event after reset");
   endtask
 
+  // Make one random access, command or event
   task automatic random_operation();
     int choice;
     logic [31:0] data;
