@@ -919,6 +919,8 @@
     filter_entry_t entry;
     int red;
     int yellow;
+
+    // Meter one stream with room for 20 committed and 15 excess frames
     place_stream(48'h0200_0000_0500, 12'd50, 1, 50);
     entry = container_filter(1522);
     entry.meter_enable = 1;
@@ -935,6 +937,8 @@
       frame.context_index = index % 2;
       send_queue[index % 2].push_back(frame);
     end
+
+    // Wait for the traffic, then count red and yellow frames
     wait (send_queue[0].size() == 0 && send_queue[1].size() == 0);
     wait (!driving[0] && !driving[1]);
     wait_quiet();
@@ -1117,6 +1121,8 @@
       end while (!tables.paused);
       if (waited > 12) fail($sformatf("paused after %0d clocks", waited));
       if (waited > longest_wait) longest_wait = waited;
+
+      // Write each entry and its model
       for (int write = 0; write < WRITES; write++) begin
         int slot;
         logic [127:0] entry;
