@@ -651,6 +651,8 @@
         join
       end
     join
+
+    // Check the table read
     if (error || rdata != '0) begin
       b.report_error($sformatf("default entry after reset reads %h error %0d", rdata, error));
     end

@@ -157,6 +157,8 @@ module tb;
       if (fabric.valid[lane] && fabric.ready[lane]) begin
         flit_t flit;
         flit = fabric.flit[lane];
+
+        // Check the sink, the head mark and the cell owner
         if (flit.endpoint != ((lane == LANE_S) ? SINK_PACKER : SINK_CAN_EGRESS)) begin
           b.report_error($sformatf("lane %0d flit for sink %0d", lane, flit.endpoint));
         end
@@ -166,11 +168,15 @@ module tb;
         if (!b.cell_owned[flit.handle]) begin
           b.report_error($sformatf("lane %0d flit carries cell %0d the unit does not own", lane, flit.handle));
         end
+
+        // Collect the cells
         if (flit.head) begin
           b.lane_desc[lane] = flit.desc;
           b.lane_head_cycle[lane] = b.cycle;
         end
         b.lane_handles[lane].push_back(flit.handle);
+
+        // Check the packet at its tail and free its cells
         if (flit.tail) begin
           b.packet_received(lane, b.lane_desc[lane], b.lane_handles[lane], b.lane_head_cycle[lane]);
           for (int index = 0; index < b.lane_handles[lane].size(); index++) begin
@@ -202,12 +208,15 @@ module tb;
   // Controllers hold a beat until it is taken, and may pause between beats
   function automatic void drive_controllers();
     for (int channel = 0; channel < NUM_CAN; channel++) begin
+      // Retire a taken beat
       if (b.beat_taken[channel]) begin
         void'(b.tx_queue[channel].pop_front());
         b.beat_taken[channel] = 0;
         b.driving[channel] = 0;
       end
       b.release_paced(channel);
+
+      // Drive the next beat after a random gap
       if (!b.driving[channel] && b.tx_queue[channel].size() > 0 && $urandom_range(99) >= b.beat_gap_percent) begin
         beat_s beat;
         b.driving[channel] = 1;
@@ -229,6 +238,7 @@ module tb;
     end
   endfunction
 
+  // Answer allocations when they are due
   function automatic void drive_buffer();
     if (b.alloc_shown) begin
       void'(b.alloc_queue.pop_front());
