@@ -892,6 +892,8 @@ module tb;
 
   task automatic test_random(int level, int rounds, bit heavy);
     int shifts[5] = '{-2, -1, 0, 1, 2};
+
+    // Reserve cells for some accounts
     assign_accounts(random_below(NUM_ACCOUNTS), 3);
     begin_commit();
     for (int client = 0; client < NUM_CLIENTS; client++) begin
@@ -904,6 +906,8 @@ module tb;
       end
     end
     end_commit();
+
+    // Run rounds of random traffic at random shifts
     for (int round = 0; round < rounds; round++) begin
       set_alpha(shifts[random_below(5)]);
       random_profile(level, heavy);
@@ -912,6 +916,8 @@ module tb;
       run_traffic(3000);
       check_idle($sformatf("round %0d", round));
     end
+
+    // Check the pressure, then free everything
     if (heavy && model.refused == 0) begin
       report_error("pressure test refused nothing");
     end
@@ -1134,6 +1140,8 @@ module tb;
       armed_client = 7;
       armed_account = 256;
       sweep = 1;
+
+      // Wait for init, with no allocation taken before it
       forever begin
         @(posedge clk);
         sweep++;
@@ -1144,6 +1152,7 @@ module tb;
           report_error("allocation accepted during the init sweep");
         end
       end
+
       $display("[tb] init sweep took %0d clocks", sweep);
       if (sweep > INIT_SWEEP_CYCLES) begin
         report_error($sformatf("init sweep took %0d clocks", sweep));
@@ -1151,6 +1160,8 @@ module tb;
       if (!(alloc_valid[7] && alloc_ready[7])) begin
         report_error("allocation not accepted in the first clock after init");
       end
+
+      // Check the grant and the idle state
       drain();
       if (held[7].size() != 1) begin
         report_error("first allocation after reset not granted");
@@ -1158,6 +1169,8 @@ module tb;
       table_access(0, TABLE_ACCOUNT, 256, '0, error, rdata);
       check_idle($sformatf("after reset %0d", round));
     end
+
+    // Run traffic after the last reset
     random_profile(100);
     run_traffic(2000);
     check_idle("traffic after the last reset");
