@@ -49,7 +49,9 @@ module kgw_eth_ingress_chk
   input logic [1:0]          lookup_grant,
   input logic                meter_frame_grant,
   input logic [2:0]          express_stage_used,
-  input logic [2:0]          preempt_stage_used
+  input logic [2:0]          preempt_stage_used,
+  input logic [1:0]          context_write_valid,
+  input logic [1:0]          context_head_writable
 );
 
   // Offers hold until taken
@@ -118,6 +120,10 @@ module kgw_eth_ingress_chk
   a_queue_holds: assert property (@(posedge clk) disable iff (!rst_n)
     table_queue_valid |-> lookup_grant == '0 && !meter_frame_grant);
 
+  // Each registered write request matches the head of its staging ring
+  a_write_request_head: assert property (@(posedge clk) disable iff (!rst_n)
+    context_write_valid == context_head_writable);
+
 endmodule
 
 bind kgw_eth_ingress kgw_eth_ingress_chk u_eth_ingress_chk (
@@ -167,5 +173,10 @@ bind kgw_eth_ingress kgw_eth_ingress_chk u_eth_ingress_chk (
   .lookup_grant(lookup_valid & lookup_ready),
   .meter_frame_grant(meter_valid && meter_ready),
   .express_stage_used(g_context[0].u_rx.push_ptr - g_context[0].u_rx.pop_ptr),
-  .preempt_stage_used(g_context[1].u_rx.push_ptr - g_context[1].u_rx.pop_ptr)
+  .preempt_stage_used(g_context[1].u_rx.push_ptr - g_context[1].u_rx.pop_ptr),
+  .context_write_valid({g_context[1].u_rx.write_valid, g_context[0].u_rx.write_valid}),
+  .context_head_writable({g_context[1].u_rx.pop_ptr != g_context[1].u_rx.alloc_ptr
+                              && g_context[1].u_rx.pop_head.answered && g_context[1].u_rx.pop_head.ok,
+                          g_context[0].u_rx.pop_ptr != g_context[0].u_rx.alloc_ptr
+                              && g_context[0].u_rx.pop_head.answered && g_context[0].u_rx.pop_head.ok})
 );

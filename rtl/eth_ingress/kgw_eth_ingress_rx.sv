@@ -114,6 +114,7 @@ module kgw_eth_ingress_rx
   logic alloc_held;
   logic pop_entry;
   stage_entry_t pop_head;
+  logic write_valid_q;
   logic [ALLOC_LATENCY-1:0] answer_valid;
   logic [ALLOC_LATENCY-1:0][STAGE_W-1:0] answer_entry;
   logic [STAGE_W-1:0] answer_index;
@@ -300,7 +301,7 @@ module kgw_eth_ingress_rx
 
   // Write or discard cells in order
   assign pop_head = stage[pop_ptr[STAGE_W-1:0]];
-  assign write_valid = pop_ptr != alloc_ptr && pop_head.answered && pop_head.ok;
+  assign write_valid = write_valid_q;
   assign write_handle = pop_head.handle;
   assign write_data = stage_data[pop_ptr[STAGE_W-1:0]];
   assign pop_entry = pop_ptr != alloc_ptr && (pop_head.skipped || (pop_head.answered && (!pop_head.ok || write_ready)));
@@ -338,6 +339,35 @@ module kgw_eth_ingress_rx
       if (pop_entry) begin
         pop_ptr <= pop_ptr + 1'b1;
       end
+    end
+  end
+
+  // Register the write request for the ring state of the next clock
+  // The request then leaves from a register, which keeps the head select off the path through
+  // the buffer arbitration. The entry at the next pop pointer takes this clock's push and answer.
+  always_ff @(posedge clk) begin
+    logic [STAGE_W:0] pop_ptr_next;
+    logic [STAGE_W:0] alloc_ptr_next;
+    logic [STAGE_W-1:0] head_next;
+    logic answered_next;
+    logic ok_next;
+    pop_ptr_next = pop_ptr + (STAGE_W + 1)'(pop_entry);
+    alloc_ptr_next = alloc_ptr + (STAGE_W + 1)'((alloc_valid && alloc_ready) || skip_entry);
+    head_next = pop_ptr_next[STAGE_W-1:0];
+    answered_next = stage[head_next].answered;
+    ok_next = stage[head_next].ok;
+    if (push_cell && push_ptr[STAGE_W-1:0] == head_next) begin
+      answered_next = 1'b0;
+      ok_next = 1'b0;
+    end
+    if (answer_valid[ALLOC_LATENCY-1] && alloc_resp_valid && answer_index == head_next) begin
+      answered_next = 1'b1;
+      ok_next = alloc_resp_ok;
+    end
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= pop_ptr_next != alloc_ptr_next && answered_next && ok_next;
     end
   end
 
