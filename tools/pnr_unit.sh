@@ -4,14 +4,14 @@
 set -u -o pipefail
 
 if [ $# -lt 3 ]; then
-  echo "usage: tools/pnr_unit.sh UNIT BUILD_DIR THREADS [synth|equiv-synth|layout|equiv-routed|check ...]"
+  echo "usage: tools/pnr_unit.sh UNIT BUILD_DIR THREADS [synth|equiv-synth|layout|clock-tree|equiv-routed|check ...]"
   exit 2
 fi
 unit=$1
 build=$(realpath -m "$2")
 threads=$3
 shift 3
-steps=${*:-synth equiv-synth layout equiv-routed check}
+steps=${*:-synth equiv-synth layout clock-tree equiv-routed check}
 
 root=$(pwd)
 top=kgw_$unit
@@ -80,6 +80,16 @@ JOB
   return $code
 }
 
+# Run the flow's make on the unit's flow folder with the unit's settings
+flow_make() {
+  local macros
+  macros=$(netlist_macros "$unit_dir/synth/netlist.v")
+  (cd "$flow_dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
+    OPENROAD_EXE="$(command -v $ROUTER_CMD)" WORK_HOME="$flow_dir" \
+    PNR_UNIT="$unit" PNR_TOP="$top" PNR_NETLIST="$unit_dir/synth/netlist.v" PNR_MACROS="$macros" \
+    NUM_CORES="$threads" "$@")
+}
+
 mkdir -p "$unit_dir"
 rm -f "$status_file"
 status=0
@@ -99,15 +109,27 @@ for step in $steps; do
       echo "pnr: $unit: layout with macros: ${macros:-none}"
       rm -rf "$flow_dir"
       mkdir -p "$flow_dir"
-      (cd "$flow_dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
-        OPENROAD_EXE="$(command -v $ROUTER_CMD)" WORK_HOME="$flow_dir" \
-        PNR_UNIT="$unit" PNR_TOP="$top" PNR_NETLIST="$unit_dir/synth/netlist.v" PNR_MACROS="$macros" \
-        NUM_CORES="$threads" \
+      flow_make \
         DETAILED_ROUTE_ARGS="-droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 -droute_time_limit ${ROUTE_TIME:-1500}" \
-        > "$flow_dir/flow.log" 2>&1)
+        > "$flow_dir/flow.log" 2>&1
       code=$?
       tail -3 "$flow_dir/flow.log"
       if [ $code -eq 0 ]; then record layout passed; else record layout "failed exit=$code"; status=1; fi
+      ;;
+    clock-tree)
+      # Report the clock tree's insertion delays at each corner from the clock tree step's result
+      tree_report=$flow_dir/reports/asap7/$unit/base/4_clock_tree.rpt
+      rm -f "$tree_report"
+      flow_make RUN_SCRIPT="$root/syn/pnr/clock_tree.tcl" RUN_LOG_NAME_STEM=4_clock_tree run \
+        > "$flow_dir/clock_tree.log" 2>&1
+      code=$?
+      if [ $code -eq 0 ] && grep -q '^corner BC latency' "$tree_report" 2>/dev/null; then
+        grep -E '^corner| [0-9.]+ latency$' "$tree_report"
+        record clock_tree passed
+      else
+        record clock_tree "failed exit=$code"
+        status=1
+      fi
       ;;
     equiv-routed)
       mkdir -p "$unit_dir/routed"
