@@ -287,7 +287,8 @@ module kgw_cell_fabric
 
       kgw_fifo #(
         .WIDTH(FLIT_W),
-        .DEPTH(FIFO_DEPTH)
+        .DEPTH(FIFO_DEPTH),
+        .REGISTERED_HEAD(1'b1)
       ) u_buffer (
         .clk(clk),
         .rst_n(rst_n),

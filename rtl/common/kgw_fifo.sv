@@ -2,7 +2,8 @@
 
 module kgw_fifo #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 4
+    parameter int DEPTH = 4,
+    parameter bit REGISTERED_HEAD = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -73,8 +74,36 @@ module kgw_fifo #(
     end
   end
 
+  // Keep the head word in a register that follows the read pointer, if asked
+  // The register takes the word at the read pointer of the next clock, with this clock's push
+  // forwarded, so the head leaves from a register and not from the pointer select. The pointer
+  // never passes the last entry, so this register needs no guard.
+  if (REGISTERED_HEAD) begin : g_registered_head
+    logic [PTR_W-1:0] read_following;
+    logic [WIDTH-1:0] head_q;
+    logic [WIDTH-1:0] head_stay;
+    logic [WIDTH-1:0] head_advance;
+    logic [WIDTH-1:0] head_first;
+
+    assign read_following = (read_ptr == LAST) ? '0 : read_ptr + 1'b1;
+    assign head_stay = (push && write_ptr == read_ptr) ? in_data : storage[read_ptr];
+    assign head_advance = (push && write_ptr == read_following) ? in_data : storage[read_following];
+    assign head_first = (push && write_ptr == '0) ? in_data : storage[0];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_q <= head_first;
+      end else if (pop) begin
+        head_q <= head_advance;
+      end else begin
+        head_q <= head_stay;
+      end
+    end
+
+    assign out_data = head_q;
+
   // Guard the read where the pointer has values past the last entry
-  if (DEPTH == (1 << PTR_W)) begin : g_full_range
+  end else if (DEPTH == (1 << PTR_W)) begin : g_full_range
     assign out_data = storage[read_ptr];
   end else begin : g_part_range
     assign out_data = (read_ptr <= LAST) ? storage[read_ptr] : '0;

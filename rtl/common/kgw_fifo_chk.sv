@@ -2,7 +2,8 @@
 
 module kgw_fifo_chk #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 4
+    parameter int DEPTH = 4,
+    parameter bit REGISTERED_HEAD = 1'b0
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -11,6 +12,10 @@ module kgw_fifo_chk #(
     input logic                       out_valid,
     input logic                       out_ready,
     input logic [          WIDTH-1:0] out_data,
+    // Read only beside a registered head
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [          WIDTH-1:0] head_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -80,11 +85,18 @@ module kgw_fifo_chk #(
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !head_moved);
 
+  // A registered head word equals the word at the read pointer
+  if (REGISTERED_HEAD) begin : g_registered_head
+    a_head_register :
+    assert property (@(posedge clk) disable iff (!rst_n) running_q |-> out_data == head_data);
+  end
+
 endmodule
 
 bind kgw_fifo kgw_fifo_chk #(
     .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .REGISTERED_HEAD(REGISTERED_HEAD)
 ) u_fifo_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -93,5 +105,6 @@ bind kgw_fifo kgw_fifo_chk #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data(out_data),
+    .head_data(storage[read_ptr]),
     .count(count)
 );
