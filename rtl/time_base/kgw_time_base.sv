@@ -138,6 +138,7 @@ module kgw_time_base
 
   // Scaled set time and step offset
   logic [LINEAR_W-1:0] set_linear_q;
+  logic [LINEAR_W-AMOUNT_W-1:0] set_rest_down_q;
   logic [LINEAR_W-1:0] step_linear_q;
 
   // Command state
@@ -339,16 +340,27 @@ module kgw_time_base
   end
 
   // Latch the scaled values
+  // The set time also keeps its bits above the amount less one, for the borrow of the set base.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_linear_q  <= '0;
+      set_rest_down_q <= '1;
       step_linear_q <= '0;
     end else if (scale_done && phase_q == PHASE_SET_SCALE) begin
       set_linear_q <= scale_result;
+      set_rest_down_q <= scale_result[LINEAR_W-1:AMOUNT_W] - 1'b1;
     end else if (scale_done && phase_q == PHASE_STEP_SCALE) begin
       step_linear_q <= step_negative ? -scale_result : scale_result;
     end
   end
+
+  // Subtract a small amount from the set time, with the upper bits less one taken from a register
+  function automatic logic [LINEAR_W-1:0] subtract_from_set(input logic [INCREMENT_W:0] amount);
+    logic [AMOUNT_W:0] low;
+    low = {1'b0, set_linear_q[AMOUNT_W-1:0]} - {1'b0, amount};
+    return {low[AMOUNT_W] ? set_rest_down_q : set_linear_q[LINEAR_W-1:AMOUNT_W],
+            low[AMOUNT_W-1:0]};
+  endfunction
 
   // Reload the constants from the increment of the next clock
   assign increment_ns_load = write_increment ? increment_written : increment_ns;
@@ -422,11 +434,11 @@ module kgw_time_base
       if (write_increment) begin
         step_linear_add_q[c] <= add_small(step_linear_q, amount_written[c]);
         step_threshold_q[c] <= subtract_small(step_target, amount_written[c]);
-        set_base_q[c] <= LINEAR_W'(subtract_small(set_linear_q, amount_written[c]));
+        set_base_q[c] <= subtract_from_set(amount_written[c]);
       end else begin
         step_linear_add_q[c] <= add_small(step_linear_q, amount_kept[c]);
         step_threshold_q[c] <= subtract_small(step_target, amount_kept[c]);
-        set_base_q[c] <= LINEAR_W'(subtract_small(set_linear_q, amount_kept[c]));
+        set_base_q[c] <= subtract_from_set(amount_kept[c]);
       end
       for (int w = 0; w < NUM_WRAPS; w++) begin
         step_nanos_add_q[c][w] <= add_small_nanos(step_nanos_base[c][w], increment_ns_load);
