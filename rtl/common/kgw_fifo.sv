@@ -74,11 +74,11 @@ module kgw_fifo #(
     end
   end
 
-  // Keep the head word in a register that follows the read pointer, if asked
-  // The register takes the word at the read pointer of the next clock, with this clock's push
-  // forwarded, so the head leaves from a register and not from the pointer select. The pointer
-  // never passes the last entry, so this register needs no guard.
+  // Present the head word, from a register if asked
   if (REGISTERED_HEAD) begin : g_registered_head
+    // The register takes the word at the read pointer of the next clock, with this clock's push
+    // forwarded, so the head leaves from a register and not from the pointer select. The pointer
+    // never passes the last entry, so this register needs no guard.
     logic [PTR_W-1:0] read_following;
     logic [WIDTH-1:0] head_q;
     logic [WIDTH-1:0] head_stay;
@@ -101,11 +101,10 @@ module kgw_fifo #(
     end
 
     assign out_data = head_q;
-
-  // Guard the read where the pointer has values past the last entry
   end else if (DEPTH == (1 << PTR_W)) begin : g_full_range
     assign out_data = storage[read_ptr];
   end else begin : g_part_range
+    // Guard the read where the pointer has values past the last entry
     assign out_data = (read_ptr <= LAST) ? storage[read_ptr] : '0;
   end
 
