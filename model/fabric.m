@@ -7,9 +7,8 @@ const
   MAX_FLITS : 2;
   FIFO_DEPTH : 2;
 
-  -- Design switches. The values below are the specified design. The
-  -- Makefile builds the other settings from copies to reproduce the
-  -- counterexamples listed in the protocol models chapter.
+  -- Design switches, set to the specified design
+  -- The counterexample runs of make model change them in copies of this file.
   SHARED_CREDIT : true;
   VC_INTERLEAVE : true;
 
@@ -59,30 +58,30 @@ type
   end;
 
 var
-  -- buffer manager
+  -- Buffer manager
   free : array[cell_t] of boolean;
 
-  -- producers (fabric sources)
+  -- Producers (fabric sources)
   pending : array[producer_t] of array[vc_t] of pending_t;
   active : array[producer_t] of boolean;
 
-  -- allocator per sink VC
+  -- Allocator per sink VC
   owned : array[sink_t] of array[vc_t] of boolean;
   owner : array[sink_t] of array[vc_t] of producer_t;
   last_grant : array[sink_t] of array[vc_t] of producer_t;
 
-  -- credits, shared per sink VC or kept per source
+  -- Credits, shared per sink VC or kept per source
   credit : array[sink_t] of array[vc_t] of credit_t;
   source_credit : array[producer_t] of array[sink_t] of array[vc_t] of credit_t;
 
-  -- sinks
+  -- Sinks
   fifo : array[sink_t] of array[vc_t] of fifo_t;
   arrival : array[sink_t] of array[vc_t] of arrival_t;
   consumer : array[sink_t] of array[vc_t] of consumer_t;
   stall_allowed : boolean;
   be_stalled : boolean;
 
-  -- ghost description of every allocated cell
+  -- Ghost description of every allocated cell
   ghost_vc : array[cell_t] of vc_t;
   ghost_sink : array[cell_t] of sink_t;
   ghost_head : array[cell_t] of cell_t;
@@ -223,8 +222,9 @@ begin
   undefine pending[p][v].cells;
 end;
 
--- Start states: the best-effort consumer of sink 0 either never stalls, or
--- may stop at any point and never pop again.
+-- Start states
+-- The best-effort consumer of sink 0 either never stalls, or may stop at any
+-- point and never pop again.
 
 ruleset mode : boolean do
   startstate "reset"
@@ -381,7 +381,7 @@ ruleset p : producer_t; v : vc_t do
     endif;
     spend_credit(p, k, v);
 
-    -- check the arrival against the open packet
+    -- Check the arrival against the open packet
     if ghost_sink[c] != k | ghost_vc[c] != v then
       error "flit delivered to the wrong sink VC";
     endif;
@@ -421,7 +421,7 @@ ruleset p : producer_t; v : vc_t do
       error "tail mark does not match the packet length";
     endif;
 
-    -- push into the sink FIFO
+    -- Push into the sink FIFO
     if fifo[k][v].count = FIFO_DEPTH then
       error "flit arrives at a full sink FIFO";
     endif;
@@ -432,7 +432,7 @@ ruleset p : producer_t; v : vc_t do
     fifo[k][v].entries[slot].source := p;
     fifo[k][v].count := slot + 1;
 
-    -- advance the source; the tail releases the VC
+    -- Advance the source, releasing the VC at the tail
     undefine pending[p][v].cells[i];
     pending[p][v].sent := i + 1;
     if tail then
@@ -480,7 +480,7 @@ ruleset k : sink_t; v : vc_t do
     consumer[k][v].cells[n] := c;
     consumer[k][v].count := n + 1;
 
-    -- frame visible at the tail; the sink frees its cells
+    -- Deliver the frame at the tail and free its cells
     if entry.tail then
       if n + 1 != ghost_length[c] then
         error "packet delivered with missing cells";

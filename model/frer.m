@@ -9,11 +9,10 @@ const
   HISTORY_AFTER_INIT : 2;
   TIME_SPACE : 2;
 
-  -- Design switches. The values below are the specified design. The
-  -- Makefile builds the other settings from copies to reproduce the
-  -- counterexamples listed in the protocol models chapter. FORWARD_DEPTH
-  -- counts the forwarding sources used, nearest first: compute, write,
-  -- retire.
+  -- Design switches, set to the specified design
+  -- The counterexample runs of make model change them in copies of this file.
+  -- FORWARD_DEPTH counts the forwarding sources used, nearest first, out of
+  -- compute, write and retire.
   FORWARD_DEPTH : 3;
   WALKER_IN_PIPELINE : true;
 
@@ -93,18 +92,18 @@ var
   now : time_t;
   ram : array[stream_t] of stream_state_t;
 
-  -- pipeline registers
+  -- Pipeline registers
   read_stage : read_stage_t;
   compute_stage : compute_stage_t;
   write_stage : write_stage_t;
   retire_stage : write_stage_t;
   walker_stage : walker_stage_t;
 
-  -- requesters
+  -- Requesters
   context_busy : array[context_t] of boolean;
   register_busy : boolean;
 
-  -- reference state in admission order
+  -- Reference state in admission order
   ref_take_any : array[stream_t] of boolean;
   ref_top : array[stream_t] of seq_t;
   ref_seen : array[stream_t] of array[seq_t] of boolean;
@@ -168,7 +167,7 @@ begin
 
   switch request.op
   case OP_FRAME:
-    -- timeout not yet applied by the walker
+    -- Apply a timeout the walker has not applied yet
     if !result.take_any & result.stamp != now then
       reset_recovery(result);
       outcome.increments[RESETS] := 1;
@@ -302,7 +301,7 @@ begin
         expected[PASSED] := 1;
         if d != 1 then expected[OUT_OF_ORDER] := 1; endif;
 
-        -- numbers pushed out of the history are lost if never seen
+        -- Count numbers pushed out of the history unseen as lost
         if d > 0 then
           for j : 1..HISTORY_MAX-1 do
             if j <= d then
@@ -431,8 +430,9 @@ var next_compute : compute_stage_t;
 var s : stream_t;
 var forwarded : boolean;
 begin
-  -- RAM read at admission, kept only if no older request of the same stream
-  -- will forward its state
+  -- Read the RAM at admission
+  -- The data is kept only if no older request of the same stream will forward
+  -- its state.
   forwarded := false;
   if incoming.valid then
     s := incoming.stream;
@@ -449,7 +449,7 @@ begin
     undefine admitted_data;
   endif;
 
-  -- compute stage
+  -- Compute stage
   if compute_stage.request.valid then
     evaluate(compute_stage.request, compute_stage.operand, computed, outcome);
     check_outcome(compute_stage.request, outcome);
@@ -460,8 +460,8 @@ begin
     undefine next_write.result;
   endif;
 
-  -- read stage: take the newest state of the stream, from compute, write
-  -- or retire, before the RAM data
+  -- Read stage, taking the newest state of the stream from compute, write or
+  -- retire before the RAM data
   if read_stage.request.valid then
     s := read_stage.request.stream;
     if FORWARD_DEPTH >= 1 & compute_stage.request.valid
@@ -483,12 +483,12 @@ begin
     undefine next_compute.operand;
   endif;
 
-  -- walker outside the pipeline reads the RAM directly (switch only)
+  -- Let a walker outside the pipeline read the RAM directly (switch only)
   if incoming.valid & incoming.op = OP_WALK & !WALKER_IN_PIPELINE then
     evaluate(incoming, ram[incoming.stream], walker_result, walker_outcome);
   endif;
 
-  -- write stage: update the RAM and reply
+  -- Write stage, updating the RAM and replying
   if write_stage.request.valid then
     ram[write_stage.request.stream] := write_stage.result;
     switch write_stage.request.op
@@ -506,8 +506,8 @@ begin
     endswitch;
   endif;
 
-  -- walker outside the pipeline writes one clock after its read, and only
-  -- when it resets the stream
+  -- Let a walker outside the pipeline write one clock after its read, and
+  -- only when it resets the stream
   if walker_stage.request.valid then
     if walker_stage.outcome.increments[RESETS] > 0 then
       ram[walker_stage.request.stream] := walker_stage.result;
@@ -515,7 +515,7 @@ begin
     check_outcome(walker_stage.request, walker_stage.outcome);
   endif;
 
-  -- advance; the retire copy is kept only for a request that will use it
+  -- Advance the stages, keeping the retire copy only for a request that uses it
   if FORWARD_DEPTH >= 3 & write_stage.request.valid & incoming.valid
      & incoming.stream = write_stage.request.stream then
     retire_stage := write_stage;
