@@ -213,7 +213,7 @@ module tb;
     repeat (RESET_CYCLES) @(posedge clk);
     #100 rst_n = 1'b1;
 
-    // Sample the outputs just before each rising edge
+    // Sample the outputs at each falling edge
     $display("reset_x: checking 19 control outputs for %0d cycles", CHECK_CYCLES);
     for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk);
