@@ -30,6 +30,8 @@
   task automatic test_basic();
     configure(3, 1'b1, 8, 0);
     configure(4, 1'b0, 8, 0);
+
+    // Send the directed sequence on one enabled and one disabled stream
     send(0, 3, 100);
     send(2, 3, 100);
     send(0, 3, 101);
@@ -45,6 +47,8 @@
     send(2, 4, 7);
     send(0, 3, 112);
     send(3, 3, 112);
+
+    // Check the passes and the counts
     drain();
     if (pass_count[3][100] != 1 || pass_count[3][102] != 1 || pass_count[3][90] != 0 || pass_count[3][112] != 1 || pass_count[3][96] != 1) begin
       fail("directed pass pattern differs from the standard's algorithm");
@@ -223,6 +227,8 @@
       end
       $display("pairs from context %0d done", first_context);
     end
+
+    // Check that every number passed once
     drain();
     for (int n = 500; n < number; n++) begin
       if (pass_count[20][n] != 1) fail($sformatf("number %0d passed %0d times", n, pass_count[20][n]));
@@ -238,12 +244,15 @@
     configure(30, 1'b1, 16, 4);
     for (int offset = -2; offset <= 4; offset++) begin
       for (int gap = 0; gap <= 2; gap++) begin
+        // Pass a number, then let the stream expire
         send(0, 30, number);
         number++;
         drain();
         step_ns = 4096;
         idle(2);
         step_ns = 3;
+
+        // Send a duplicate pair around a walker visit
         fork
           begin
             if (offset > 0) idle(offset);
@@ -258,6 +267,8 @@
             csr_access(1'b1, 10'h004, 32'd30, rdata, error);
           end
         join
+
+        // Check that the number passed once
         drain();
         if (pass_count[30][number] != 1) fail($sformatf("offset %0d gap %0d: number %0d passed %0d times", offset, gap, number, pass_count[30][number]));
         number++;
