@@ -280,6 +280,8 @@ module loop_eth_block
       // Send queued frames, without gaps inside a frame
       always @(posedge clk) begin
         bit moved;
+
+        // Retire the beat taken
         moved = (tx_tvalid[p][lane] === 1'b1) && (tx_tready[p][lane] === 1'b1);
         if (moved) begin
           tx_offset[p][lane] += 4;
@@ -288,6 +290,8 @@ module loop_eth_block
             tx_offset[p][lane] = 0;
           end
         end
+
+        // Drive the next beat, with a random gap before a frame
         if (moved || tx_tvalid[p][lane] !== 1'b1) begin
           if (tx_queue[p][lane].size() > 0 && rst_n === 1'b1
               && (tx_offset[p][lane] > 0 || $urandom_range(99) >= gap_percent)) begin
@@ -321,6 +325,7 @@ module loop_eth_block
               rx_discarded[p][lane]++;
             end
           end else begin
+            // Collect the bytes of a frame
             if (rx_open[p][lane] == null) begin
               rx_open[p][lane] = new();
               rx_open[p][lane].rx_first_ns = $realtime;
