@@ -86,6 +86,8 @@ task automatic test_malformed();
     queue_container(build_container(stream, list, .bytes_field(total - 4)));
     queue_container(build_container(stream, list, .count_delta(1)));
     queue_container(build_container(stream, list, .count_delta(-1)));
+
+    // Give one record a DLC that does not match its length
     begin
       record_t bad[$] = list;
       int position = $urandom % bad.size();
@@ -95,10 +97,13 @@ task automatic test_malformed();
       bad[position].bytes[2] = {4'(new_dlc), 4'h0};
       queue_container(build_container(stream, bad));
     end
+
+    // Cut the last record short
     begin
       int cut = 4 * (1 + $urandom % ((list[list.size()-1].length - 4) / 4));
       queue_container(build_container(stream, list, .bytes_field(total - cut), .frame_length((40 + total - cut < 60) ? 60 : 40 + total - cut)));
     end
+
     queue_container(random_good(stream, 3));
   end
   run_and_check("malformed");
@@ -109,12 +114,16 @@ task automatic test_precedence();
   record_t list[$];
   record_t bad[$];
   int total = 0;
+
+  // Build records and a copy with a bad DLC
   map_streams(30, 1, 3);
   for (int r = 0; r < 6; r++) list.push_back(random_record(8 + r, 1));
   foreach (list[r]) total += list[r].length;
   bad = list;
   bad[1].dlc = 0;
   bad[1].bytes[2] = 8'h00;
+
+  // Queue containers with two faults each
   queue_container(build_container(30, list, .version(3), .count_delta(2)));
   queue_container(build_container(30, bad, .version(0)));
   queue_container(build_container(30, list, .bytes_field(total + 8), .count_delta(1)));
@@ -123,12 +132,15 @@ task automatic test_precedence();
   queue_container(build_container(30, bad, .bytes_field(total - 4), .frame_length(36 + total)));
   queue_container(build_container(30, list, .bytes_field(total - 4), .frame_length(36 + total), .count_delta(-1)));
   queue_container(build_container(30, list, .bytes_field(total - 4), .frame_length(36 + total)));
+
+  // Check the model's verdicts against the intended ones
   foreach (to_send[k]) begin
     drop_reason_e wanted[8] = '{DROP_BAD_VERSION, DROP_BAD_VERSION, DROP_BAD_LENGTH, DROP_BAD_LENGTH, DROP_BAD_DLC,
                                 DROP_BAD_DLC, DROP_TRUNCATED, DROP_TRUNCATED};
     $display("[%0d] container %0d expects reason %0d", cycle, k, to_send[k].verdict);
     if (k < 8 && to_send[k].verdict != wanted[k]) fail($sformatf("container %0d built for reason %0d, model gives %0d", k, wanted[k], to_send[k].verdict));
   end
+
   run_and_check("precedence");
 endtask
 
