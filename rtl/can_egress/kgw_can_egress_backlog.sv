@@ -21,11 +21,11 @@ module kgw_can_egress_backlog
 
   input  logic                     join_pending,
   input  logic                     join_valid,
-  input  frame_t                   join_frame,
   input  logic                     join_due,
   output logic                     join_accept,
+  input  logic                     giveback_staged,
   input  logic                     giveback_valid,
-  input  frame_t                   giveback_frame,
+  input  frame_t                   stage_frame,
   input  logic                     pop_valid,
 
   output logic [BACKLOG_W-1:0]     backlog_count,
@@ -151,7 +151,7 @@ module kgw_can_egress_backlog
   list_t target_list;
   cell_t place_last;
 
-  assign place_frame = giveback_valid ? giveback_frame : join_frame;
+  assign place_frame = stage_frame;
   assign place_last = (place_frame.cell_count == 2'd3) ? place_frame.cells[2] :
                       (place_frame.cell_count == 2'd2) ? place_frame.cells[1] : place_frame.cells[0];
 
@@ -192,45 +192,64 @@ module kgw_can_egress_backlog
   assign join_accept = join_valid && (count_q < limit) && (place_append || place_open);
 
   // Update the lists
+  // The placed and popped lists are formed from registers and the staged operation alone, and the
+  // late place_go only picks between them. The give-back selects use the staged give-back, which
+  // equals the applied one whenever place_go is high.
   logic place_go;
   list_t opened;
+  list_t [LIST_COUNT-1:0] list_placed;
+  list_t [LIST_COUNT-1:0] list_popped;
 
   assign place_go = join_accept || giveback_valid;
   assign opened = '{valid: 1'b1, launch: place_frame.launch, head: place_frame.cells[0], tail: place_last, count: BACKLOG_W'(1)};
 
   always_comb begin
-    list_next = list_q;
-    if (place_go && place_append) begin
+    list_placed = list_q;
+    if (place_append) begin
       for (int g = 0; g < LIST_COUNT; g++) begin
         if (target[g]) begin
-          list_next[g].count = list_q[g].count + 1'b1;
-          if (giveback_valid) begin
-            list_next[g].head = place_frame.cells[0];
+          list_placed[g].count = list_q[g].count + 1'b1;
+          if (giveback_staged) begin
+            list_placed[g].head = place_frame.cells[0];
           end else begin
-            list_next[g].tail = place_last;
+            list_placed[g].tail = place_last;
           end
         end
       end
-    end else if (place_go) begin
+    end else begin
       for (int g = 0; g < LIST_COUNT; g++) begin
         if (launch_before[g]) begin
-          list_next[g] = list_q[g];
+          list_placed[g] = list_q[g];
         end else if (g == 0 || launch_before[(g + LIST_COUNT - 1) % LIST_COUNT]) begin
-          list_next[g] = opened;
+          list_placed[g] = opened;
         end else begin
-          list_next[g] = list_q[(g + LIST_COUNT - 1) % LIST_COUNT];
+          list_placed[g] = list_q[(g + LIST_COUNT - 1) % LIST_COUNT];
         end
       end
+    end
+  end
+
+  always_comb begin
+    list_popped = list_q;
+    if (list_q[0].count == BACKLOG_W'(1)) begin
+      for (int g = 0; g < LIST_COUNT - 1; g++) begin
+        list_popped[g] = list_q[g + 1];
+      end
+      list_popped[LIST_COUNT-1].valid = 1'b0;
+    end else begin
+      list_popped[0].count = list_q[0].count - 1'b1;
+      list_popped[0].head = chain_q[fetch_count_q];
+    end
+  end
+
+  // Pick the next lists
+  always_comb begin
+    if (place_go) begin
+      list_next = list_placed;
     end else if (pop_valid) begin
-      if (list_q[0].count == BACKLOG_W'(1)) begin
-        for (int g = 0; g < LIST_COUNT - 1; g++) begin
-          list_next[g] = list_q[g + 1];
-        end
-        list_next[LIST_COUNT-1].valid = 1'b0;
-      end else begin
-        list_next[0].count = list_q[0].count - 1'b1;
-        list_next[0].head = chain_q[fetch_count_q];
-      end
+      list_next = list_popped;
+    end else begin
+      list_next = list_q;
     end
   end
 
@@ -252,7 +271,7 @@ module kgw_can_egress_backlog
       // Count an exchange as one step
       // The entry given back takes over the count of the head frame, which the refill that follows
       // takes to the queue, so the count never passes the limit in an exchange.
-      if (place_go && !giveback_valid) begin
+      if (place_go && !giveback_staged) begin
         count_q <= count_q + 1'b1;
       end else if (pop_valid && !exchange_open_q) begin
         count_q <= count_q - 1'b1;
@@ -319,8 +338,8 @@ module kgw_can_egress_backlog
       pair_next_q[0] <= place_frame.cells[1];
       pair_handle_q[1] <= place_frame.cells[1];
       pair_next_q[1] <= place_frame.cells[2];
-      pair_handle_q[2] <= giveback_valid ? place_last : target_list.tail;
-      pair_next_q[2] <= giveback_valid ? target_list.head : place_frame.cells[0];
+      pair_handle_q[2] <= giveback_staged ? place_last : target_list.tail;
+      pair_next_q[2] <= giveback_staged ? target_list.head : place_frame.cells[0];
     end
   end
 
@@ -338,7 +357,7 @@ module kgw_can_egress_backlog
   end
 
   // Read the earliest list's head frame ahead of need
-  assign fetch_restart = (place_go && place_append && target[0] && (giveback_valid || list_q[0].count == BACKLOG_W'(1)))
+  assign fetch_restart = (place_go && place_append && target[0] && (giveback_staged || list_q[0].count == BACKLOG_W'(1)))
                          || (place_go && !place_append && !launch_before[0]);
   assign fetch_done = header_arrived_q && !link_request_q && !link_outstanding_q && (links_arrived_q == fetch_count_q);
 

@@ -87,6 +87,8 @@ module kgw_can_egress_channel
   frame_t s3_frame_q;
   frame_t s4_frame_q;
   logic s4_to_backlog_q;
+  logic s4_giveback_q;
+  logic s4_refill_q;
   logic s4_due_q;
   logic s4_filtered_q;
   logic reroute;
@@ -184,6 +186,8 @@ module kgw_can_egress_channel
     end
     if (s3_valid_q) begin
       s4_op_q <= s3_op_q;
+      s4_giveback_q <= s3_op_q == OP_GIVEBACK;
+      s4_refill_q <= s3_op_q == OP_REFILL;
       s4_frame_q <= s3_frame_q;
       s4_frame_q.launch <= final_launch;
       s4_to_backlog_q <= to_backlog;
@@ -227,8 +231,10 @@ module kgw_can_egress_channel
   assign reroute = apply_join && !join_accept && (queued != QUEUED_W'(QUEUE_DEPTH)) && !s4_filtered_q;
   assign apply = s4_valid_q && !stall && !reroute;
   assign apply_queue = s4_valid_q && !stall && !s4_to_backlog_q;
-  assign apply_pop = apply && s4_op_q == OP_REFILL;
-  assign apply_giveback = apply && s4_op_q == OP_GIVEBACK;
+  // Decode a refill and a give-back from their registered flags, because neither is ever rerouted and
+  // a refill never stalls. This keeps the join's limit and list compares off the list select.
+  assign apply_pop = s4_valid_q && s4_refill_q;
+  assign apply_giveback = s4_valid_q && s4_giveback_q && !stall;
   assign apply_drop = apply_join && !join_accept && !reroute;
 
   kgw_can_egress_queue u_queue (
@@ -294,11 +300,11 @@ module kgw_can_egress_channel
     .early_from_filter(launch_from_filter),
     .join_pending(s4_valid_q && s4_op_q == OP_ARRIVE && s4_to_backlog_q),
     .join_valid(apply_join),
-    .join_frame(s4_frame_q),
     .join_due(s4_due_q),
     .join_accept(join_accept),
+    .giveback_staged(s4_valid_q && s4_giveback_q),
     .giveback_valid(apply_giveback),
-    .giveback_frame(s4_frame_q),
+    .stage_frame(s4_frame_q),
     .pop_valid(apply_pop),
     .backlog_count(backlog_count),
     .lists_used(lists_used),
