@@ -637,7 +637,11 @@ if it was sent, and exactly one drop signal with its tag and no timestamp if
 it was dropped. The ``oversize`` and ``window_oversize`` tests send tagged
 frames that are dropped at entry, at the head by a lowered ``max_length``
 and at the head by the window rule, with the statistics port stalled part
-of the time. The checker ``kgw_egress_sched_chk`` keeps the end of the
+of the time. The ``link_bypass`` test sends short frames about as fast as they leave, so
+that a class's next frame is popped in the clock after a frame was queued
+behind it, while that queue link is still on its way into the RAM, and it
+requires that this was seen at least once. The checker
+``kgw_egress_sched_chk`` keeps the end of the
 last express frame of each class and reports it when the class's gate state
 falls at a time that frame had not yet reached. It also times each rise of
 ``hold_request`` against the set-and-hold entry that comes into force next

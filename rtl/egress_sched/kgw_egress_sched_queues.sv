@@ -92,6 +92,12 @@ module kgw_egress_sched_queues
   frame_desc_t desc_write;
   frame_desc_t desc_read;
   slot_t next_read;
+  slot_t next_head;
+  logic link_write;
+  slot_t link_write_slot;
+  slot_t link_write_target;
+  logic link_bypass;
+  slot_t link_bypass_slot;
 
   // Hand out never-used slots first, then recycled ones
   assign slot_available = fresh_next != (SLOT_W+1)'(NUM_SLOTS) || recycle_out_valid;
@@ -211,6 +217,34 @@ module kgw_egress_sched_queues
     .wr_data(desc_write)
   );
 
+  // Write each link into the next-frame RAM a clock late from a register, because the
+  // enqueue depends on the lane choice and on the pop of the same clock, and the RAM's
+  // write decode fans out to every word. A pop in the clock of that write takes the link
+  // from the register instead.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_write <= 1'b0;
+    end else begin
+      link_write <= enqueue && !queue_empty[enqueue_tc];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enqueue) begin
+      link_write_slot <= queue_tail[enqueue_tc];
+      link_write_target <= enqueue_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_accept) begin
+      link_bypass <= link_write && link_write_slot == queue_head[pop_tc];
+      link_bypass_slot <= link_write_target;
+    end
+  end
+
+  assign next_head = link_bypass ? link_bypass_slot : next_read;
+
   // Next-frame links
   kgw_ram_1r1w #(
     .DEPTH(NUM_SLOTS),
@@ -220,9 +254,9 @@ module kgw_egress_sched_queues
     .rd_en(pop_accept),
     .rd_addr(queue_head[pop_tc]),
     .rd_data(next_read),
-    .wr_en(enqueue && !queue_empty[enqueue_tc]),
-    .wr_addr(queue_tail[enqueue_tc]),
-    .wr_data(enqueue_slot)
+    .wr_en(link_write),
+    .wr_addr(link_write_slot),
+    .wr_data(link_write_target)
   );
 
   // Lanes, slots and side requests
@@ -320,7 +354,7 @@ module kgw_egress_sched_queues
       pop_slot <= queue_head[pop_tc];
     end
     if (pop_in_flight) begin
-      queue_head[pop_in_flight_tc] <= next_read;
+      queue_head[pop_in_flight_tc] <= next_head;
       pop_done_tc <= pop_in_flight_tc;
       pop_desc <= desc_read;
     end

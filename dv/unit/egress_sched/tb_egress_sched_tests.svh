@@ -1029,6 +1029,39 @@
     $display("gaps inside frames with long read stalls: express %0d, preemptable %0d, %0d frames", gaps[0], gaps[1], frames_out);
   endtask
 
+  // Count the pops that take their next-frame link from the write register
+  int link_bypass_hits;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_queues.pop_accept && u_dut.u_queues.link_write
+        && u_dut.u_queues.link_write_slot == u_dut.u_queues.queue_head[u_dut.u_queues.pop_tc]) begin
+      link_bypass_hits++;
+    end
+  end
+
+  // Short frames arriving about as fast as they leave, so that a pop often follows the enqueue behind its head
+  task automatic test_link_bypass();
+    mac_mode[0] = 0;
+    mac_mode[1] = 0;
+    read_ready_percent = 100;
+    free_ready_percent = 100;
+    for (int round = 0; round < 16; round++) begin
+      source_gap_percent = 5 * round;
+      for (int index = 0; index < 100; index++) begin
+        void'(make_frame((index % 2 == 0) ? 7 : $urandom_range(0, 2), $urandom_range(14, 64),
+                         $urandom_range(0, 1), longint'(time_bus.linear_ns)));
+      end
+      wait_clocks(2000);
+      $display("link_bypass: round %0d with %0d %% source gaps, %0d pops so far took the link being written", round,
+               source_gap_percent, link_bypass_hits);
+    end
+    drain();
+    final_checks();
+    if (link_bypass_hits == 0) begin
+      fail("no pop took its link from the write register");
+    end
+  endtask
+
   // Table and register rules
   task automatic test_tables();
     gate_entry_t entries[$];
@@ -1119,6 +1152,7 @@
       "step_armed": test_step_armed();
       "window_oversize": test_window_oversize();
       "window_boundary": test_window_boundary();
+      "link_bypass": test_link_bypass();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
