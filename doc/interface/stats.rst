@@ -47,7 +47,7 @@ Counters
 ``stat_event_t.counter`` is the counter id. It holds a drop reason's value
 (1 to 22) for a drop, or a value of ``stat_counter_e`` (32 to 47) for the other events.
 A stream needs only the drop reasons that can happen to a known stream and the
-events, so the stream set keeps 32 counters per stream. The channel and port
+events, so the stream set keeps 33 counters per stream. The channel and port
 sets keep every id.
 
 .. list-table:: Counter map
@@ -58,7 +58,7 @@ sets keep every id.
      - Counter ids kept
    * - ``STAT_SET_STREAM`` (0)
      - 0 to 255
-     - 32 to 47 (all events) and the drop reasons 3 to 7 and 9 to 19
+     - 32 to 47 (all events) and the drop reasons 3 to 7, 9 to 19 and 22
    * - ``STAT_SET_CHANNEL`` (1)
      - 0 to 5
      - 0 to 63
@@ -67,8 +67,8 @@ sets keep every id.
      - 0 to 63
 
 An event that names no counter of this map (set 3, a channel index above 5, a
-port index above 1, or a stream event with id 0 to 2, 8, 20 to 31 or 48 to
-63) changes no counter and adds one to ``UNMAPPED_EVENTS``.
+port index above 1, or a stream event with id 0 to 2, 8, 20, 21, 23 to 31 or
+48 to 63) changes no counter and adds one to ``UNMAPPED_EVENTS``.
 
 Inside the RAM the counters sit at these addresses, two to a 64-bit word (the
 even address in bits 31:0):
@@ -88,11 +88,19 @@ even address in bits 31:0):
      - 8,192 + 64 *c* + id
    * - Port *p*
      - 8,576 + 64 *p* + id
+   * - Stream *s*, id 22
+     - 8,704 + *s*
 
-The 8,704 counters fill 4,352 words in four banks of 1,088 words, the bank
-taken from bits 1:0 of the word address. Only the addresses matter to you
-through the register interface, and they are given so that a model can keep
-the same layout.
+The 8,960 counters fill 4,480 words in four banks of 1,120 words, the bank
+taken from bits 1:0 of the word address. Only the counter map matters to you
+through the register interface, and the addresses are given so that a model
+can keep the same layout.
+
+The launch-range counters (id 22) of the stream set do not fit in the 32
+addresses of a stream, so they follow the port set. They make each bank 32
+words deeper than the 1,088 words it would need without them. A bank of
+either depth is built from nine 128-word register-file macros behind the RAM
+wrapper, so the unit holds 36 macros in both cases.
 
 An increment of a counter that holds 2^32-1 leaves it at 2^32-1.
 
@@ -173,8 +181,8 @@ Reset and init sweep
 
 A reset empties the FIFOs and the pipeline and clears ``UNMAPPED_EVENTS``.
 Events in flight are lost with the rest of the block's state. The unit then
-writes zero to every counter, one word in each bank per clock, for 1,088
-clocks. ``init_done`` is high from the 1,089th clock after ``rst_n`` rises,
+writes zero to every counter, one word in each bank per clock, for 1,120
+clocks. ``init_done`` is high from the 1,121st clock after ``rst_n`` rises,
 well inside the block's sweep budget of 2,112 clocks. The register port takes
 requests from that clock, and the reporter ports once the block is
 operational.
@@ -190,6 +198,7 @@ the unit back-pressuring them, all reporters hammering the two counters of one
 word, a counter read and cleared while it increments every clock (the sum of
 the cleared values plus the final value must equal the events, and no clear
 may return an event accepted after its request), saturation from values loaded
-into the counter RAM, unmapped events and register refusals, and a reset in
-the middle of traffic with a register access and events in the first clock
-after the sweep.
+into the counter RAM, unmapped events and register refusals, the launch-range
+counters of every stream beside the ids next to them, and a reset in the
+middle of traffic with a register access and events in the first clock after
+the sweep.

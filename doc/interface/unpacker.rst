@@ -226,10 +226,8 @@ Statistics
      - Stream set (stream), then channel set (channel)
      - Copy dropped for a refused allocation
 
-The stream set keeps no counter for ``DROP_LAUNCH_RANGE`` (statistics
-chapter, Counters), so its stream event only adds to
-``UNMAPPED_EVENTS``, and you read the count of such containers in the port
-set.
+You can read the count of containers discarded with ``DROP_LAUNCH_RANGE``
+for each stream and for each port (statistics chapter, Counters).
 
 Events wait in a four-entry queue. A source of events stalls while the queue
 is full, so no event is lost.
