@@ -56,6 +56,11 @@ The common unit ports come first in the usual order (``clk``, ``rst_n``,
      - Bit 0 express, bit 1 preemptable. High in the clock of the
        first-word handshake of a frame with ``timestamp_request``, with its
        ``timestamp_tag``, for the host port's reports
+   * - ``timestamp_drop_valid``, ``timestamp_drop_tag[7:0]``
+     - out
+     - High for one clock for each frame with ``timestamp_request`` that is
+       dropped as oversize, with its ``timestamp_tag``, for the host port's
+       drop reports
 
 .. list-table:: Cycle interface outputs
    :header-rows: 1
@@ -481,7 +486,12 @@ in the clock they happen, whether or not the queue has room.
 A tagged frame that is dropped as oversize (at entry or at the head, by its
 length or by its window) never has a first-word handshake. It gets no
 timestamp, raises no ``timestamp_valid`` and does not count in
-``TIMESTAMP_LOST``.
+``TIMESTAMP_LOST``. It raises ``timestamp_drop_valid`` instead, with its
+``timestamp_tag``, in the first clock in which its ``DROP_OVERSIZE`` event
+is offered on ``stat`` (``stat.valid`` high with that event). The signal
+therefore waits with the event while the statistics unit holds ``ready``
+low, and at most one drop is signaled per clock. A reset loses the drops
+whose events have not yet been offered.
 
 Time steps
 ----------
@@ -620,15 +630,20 @@ read and free against the cells the unit owns, and at the end of each test
 that every cell came back, every drop was counted and every timestamp
 matches. In every clock it compares ``timestamp_valid`` and
 ``timestamp_tag`` of both interfaces with the first-word handshakes of
-tagged frames, and at the end of each test it requires exactly one report
-for every tagged frame sent and none for a tagged frame dropped. The
-``oversize`` and ``window_oversize`` tests send tagged frames that are
-dropped at entry, at the head by a lowered ``max_length`` and at the head by
-the window rule. The checker ``kgw_egress_sched_chk`` keeps the end of the
+tagged frames, and ``timestamp_drop_valid`` with the first clock of each
+``DROP_OVERSIZE`` event of a tagged frame. At the end of each test it
+requires, for every tagged frame, exactly one timestamp and no drop signal
+if it was sent, and exactly one drop signal with its tag and no timestamp if
+it was dropped. The ``oversize`` and ``window_oversize`` tests send tagged
+frames that are dropped at entry, at the head by a lowered ``max_length``
+and at the head by the window rule, with the statistics port stalled part
+of the time. The checker ``kgw_egress_sched_chk`` keeps the end of the
 last express frame of each class and reports it when the class's gate state
 falls at a time that frame had not yet reached. It also times each rise of
 ``hold_request`` against the set-and-hold entry that comes into force next
-(see the Formal proofs chapter). The Formal proofs chapter also gives a
+(see the Formal proofs chapter), and it asserts that ``timestamp_drop_valid``
+is high only in the first clock of a ``DROP_OVERSIZE`` event on ``stat``.
+The Formal proofs chapter also gives a
 bounded proof of the express rule on the gate list and selection. No make
 target measures this unit's coverage yet, and a top-level run has not been
 done for it.

@@ -49,6 +49,10 @@ owns no table.
      - in
      - First-word handshake of a tagged frame, indexed by port and by
        interface (0 express, 1 preemptable), from the egress schedulers
+   * - ``timestamp_drop_valid[1:0]``, ``timestamp_drop_tag[1:0]``
+     - in
+     - Oversize drop of a tagged frame, indexed by port, from the egress
+       schedulers
    * - ``report_lost``
      - out
      - High in each clock before one in which ``TIMESTAMP_LOST`` increases,
@@ -185,6 +189,7 @@ Egress timestamp reports
    * - 0
      - 20:16
      - ``STATUS``, 0 when the frame was sent, otherwise the drop reason
+       (2, 4, 8 or 9 from host ingress, 19 from the egress scheduler)
    * - 1
      - 29:0
      - Egress timestamp, nanoseconds (0 in a drop report)
@@ -196,6 +201,7 @@ Egress timestamp reports
      - Egress timestamp, seconds bits 47:32 (0 in a drop report)
 
 A frame sent to both ports gives one report per port, with the same tag.
+A report with ``STATUS`` other than 0 is a drop report.
 
 Host ingress
 ------------
@@ -342,18 +348,35 @@ into the seconds. Preemption of a frame after its first word does not
 change its timestamp, because only the first word's handshake counts.
 
 Egress timestamps from both ports and both interfaces enter one report queue
-of eight entries in the order port A express, port A preemptable, port B
-express, port B preemptable when several come in one clock, and a drop
-report from host ingress enters behind them. A report that finds the queue
-full is lost and counted in ``TIMESTAMP_LOST``. The egress scheduler's own
-timestamp queue (``TIMESTAMP_*`` registers of the egress scheduler) keeps
-working and is independent of these reports.
+of eight entries, together with the drop reports. When several come in one
+clock, they enter in this order: port A express, port A preemptable, port B
+express, port B preemptable, the oversize drop of port A, the oversize drop
+of port B, and the drop report from host ingress. A report that finds the
+queue full is lost and counted in ``TIMESTAMP_LOST``. The egress scheduler's
+own timestamp queue (``TIMESTAMP_*`` registers of the egress scheduler)
+keeps working and is independent of these reports.
 
-The following tagged frames get no report at all: a frame that the egress
-scheduler drops as oversize (at entry or at the head of its class, which
-includes a frame whose class limit was lowered while it waited across a
-gate-list swap), a frame lost to a reset of the block, and a report lost in
-a full queue. Your host software must time out a tag that gets no report.
+Oversize drops
+~~~~~~~~~~~~~~
+
+The egress scheduler of a port drops a frame as oversize at entry or at the
+head of its class, by its class's ``max_length`` or by its class's window
+(see the Egress scheduler chapter). Such a frame never has a first-word
+handshake. When it carries ``timestamp_request``, the scheduler raises
+``timestamp_drop_valid`` of its port for one clock with the frame's
+``timestamp_tag`` instead. The unit then queues a drop report for that port
+with the tag, ``INTERFACE`` 0, ``STATUS`` 19 (oversize) and a timestamp of 0,
+and it counts the drop in ``TIMESTAMP_OVERSIZE``. The drop passes the same
+capture stages as an egress timestamp, so the drops and timestamps of one
+clock enter the queue together in the order above. A frame for both ports
+that is dropped as oversize on one port gives a drop report for that port
+and an egress timestamp report for the other. ``TIMESTAMP_OVERSIZE`` counts every such
+drop, including one whose report is then lost in a full queue.
+
+Two kinds of tagged frame get no report: a frame lost to a reset of the
+block (a drop that the egress scheduler has not yet signaled included), and
+a frame whose report is lost in a full queue. Your host software must time
+out a tag that gets no report.
 
 Registers
 ---------
@@ -401,7 +424,14 @@ changes nothing.
      - ``TIMESTAMP_LOST``
      - RO
      - 0
-     - Reports lost in a full queue, wraps at 2^32
+     - Reports lost in a full queue, timestamps and drop reports alike,
+       wraps at 2^32
+   * - 0x018
+     - ``TIMESTAMP_OVERSIZE``
+     - RO
+     - 0
+     - Oversize drops of tagged frames signaled by the egress schedulers of
+       both ports, wraps at 2^32
 
 A latency register written while frames flow applies to every timestamp
 corrected from the clock after the write is accepted. The ingress timestamp
@@ -424,7 +454,8 @@ Where requests meet
    * - A timestamp report and a received frame wait for ``host_out``
      - The report goes first, at the next message boundary
    * - A drop report and egress timestamps in one clock
-     - The egress timestamps enter the queue first
+     - The egress timestamps enter the queue first, then the oversize
+       drops of port A and port B, then the drop report from host ingress
    * - A frame for both ports
      - Port A's packet is sent before port B's, and each copy is
        scheduled by its own port
@@ -437,7 +468,7 @@ Reset and init
 
 ``rst_n`` empties every queue, including the timestamp reports not yet sent,
 drops the frame in progress in each direction, and sets the latency
-registers and ``TIMESTAMP_LOST`` to 0. Cells held at the reset are not freed,
+registers, ``TIMESTAMP_LOST`` and ``TIMESTAMP_OVERSIZE`` to 0. Cells held at the reset are not freed,
 since the buffer manager is reset with the unit. The unit has no sweep of its own and raises ``init_done`` one clock
 after reset.
 
@@ -460,10 +491,12 @@ The unit testbench (``dv/unit/host_port``) drives ``host_in`` and takes
 (allocation six clocks and reads three clocks after the handshake, refusal
 on request), both port sinks of the fabric, Ethernet ingress as the producer
 of frames for the host, the egress schedulers' timestamp handshakes, the
-statistics port and a PTP view that starts 6 us before a second boundary. A
+statistics port and a PTP view that starts 6 us before a second boundary. It
+also drives the egress schedulers' oversize drop signals. A
 model written from this chapter predicts every frame at each port with its
 class and tag, every message to the host with its header and corrected
-timestamp, every report, every drop count and ``TIMESTAMP_LOST``.
+timestamp, every report, every drop count, ``TIMESTAMP_LOST`` and
+``TIMESTAMP_OVERSIZE``.
 ``report_lost`` must be high in some clock if and only if reports were lost,
 and in no more clocks than there were lost reports. At the end
 of each test every cell must be back in the buffer model. The bound checker
@@ -506,10 +539,15 @@ read queues, and that a frame's last word comes from its tail cell.
      - 300 frames of 60 to 300 bytes to one port and 100 to both ports with
        no gaps and no back-pressure, then 60 frames of 60 to 300 bytes for
        the host with ``host_out`` always ready
+   * - ``oversize_reports``
+     - Oversize drops of one port, of the other and of both in one clock,
+       then all four timestamps and both oversize drops in one clock twice
+       while ``host_out`` is held, so that the queue order is seen and the
+       last four of the second clock are lost and counted
    * - ``random``
-     - Random frames, drops, frames for the host and timestamps with
-       back-pressure on every port (two seeds). Reports lost in a full
-       queue are allowed there and must match ``TIMESTAMP_LOST``.
+     - Random frames, drops, frames for the host, timestamps and oversize
+       drops with back-pressure on every port (two seeds). Reports lost in
+       a full queue are allowed there and must match ``TIMESTAMP_LOST``.
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -533,15 +571,13 @@ read queues, and that a frame's last word comes from its tail cell.
      - 2,957 of 2,957
      - ``line_rate``
 
-All eight entries of ``tests.txt`` pass with assertions on. The unit is
+Every entry of ``tests.txt`` passes with assertions on. The unit is
 synthesized and timed on its own as the Synthesis guide describes in its
 section Units synthesized alone. No test steps the time base while timestamps are
 taken, because the unit only samples ``time_bus``, and the time base chapter
 covers the step itself.
 
-The egress scheduler raises ``timestamp_valid`` only at a first-word
-handshake, so a tagged frame that it drops as oversize never reaches this
-unit. This testbench has no scheduler. The egress scheduler's unit tests
-``oversize`` and ``window_oversize`` check that such a frame raises no
-``timestamp_valid``, and the top-level test ``host_bulk`` checks that it gets
-no report.
+This testbench has no scheduler. The egress scheduler's unit tests
+``oversize`` and ``window_oversize`` check that a tagged frame dropped as
+oversize raises ``timestamp_drop_valid`` once with its tag and no
+``timestamp_valid``.
