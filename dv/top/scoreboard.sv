@@ -148,7 +148,7 @@ package kgw_scoreboard_pkg;
     int            review_class_flows_after_oversize;
     int            review_built_in_earlier_window;
 
-    // Containers offered before their container time, which the test that makes the case checks
+    // Containers offered before their container time, each also an error
     int            offers_before_container_time;
 
     // Last container time dropped as oversize, per class, and its stream
@@ -661,8 +661,8 @@ package kgw_scoreboard_pkg;
         longint earlier_close;
         if (frame.offer_ns < slot.container_time) begin
           offers_before_container_time++;
-          $display("scoreboard: port %0d container of stream %0d offered at %0d ns, before its container time %0d ns", p,
-                   slot.stream, frame.offer_ns, slot.container_time);
+          error($sformatf("port %0d container of stream %0d offered at %0d ns, before its container time %0d ns", p,
+                          slot.stream, frame.offer_ns, slot.container_time));
         end else if (window_at(p, tc, build_ns, earlier_open, earlier_close) && earlier_close >= 0 &&
                      earlier_close <= slot.container_time) begin
           review_built_in_earlier_window++;

@@ -900,6 +900,7 @@ module tb;
     int total = tb_errors + (sb != null ? sb.errors : 0) + (host != null ? host.slverr_count : 0);
     for (int p = 0; p < PORTS; p++) total += u_eth.vif[p].protocol_errors;
     for (int c = 0; c < CHANNELS; c++) total += u_can.vif[c].protocol_errors;
+    total += model_faults();
     if (sb != null) sb.summary();
     $display("tb: %0d clocks simulated", time_track.clock);
     if (total == 0) begin
@@ -969,6 +970,32 @@ module tb;
   `include "tests/commit_pause.sv"
   `include "tests/irq_sources.sv"
   `include "tests/gate_paths.sv"
+
+  // Faults that the models count as they run, whichever test checks the rest
+  function automatic int model_faults();
+    int total = u_host.u_if.apb_timeouts;
+    for (int p = 0; p < PORTS; p++) begin
+      if (u_eth.port[p] != null) total += u_eth.port[p].reassembly_errors;
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      can_controller controller = (u_can.bus[c] != null) ? u_can.bus[c].controller : null;
+      if (controller == null) continue;
+      if (controller.rx_overflows != 0) begin
+        $display("ERROR can_bus %0d: %0d frames lost in the controller's receive FIFO", c, controller.rx_overflows);
+      end
+      total += controller.rx_overflows + controller.malformed_from_block;
+    end
+
+    // Fold the receive model in when the test ended without its wrap-up
+    if (rx != null && rx_active) begin
+      if (rx.errors + rx.ambiguous != 0) begin
+        $display("ERROR receive model: %0d errors and %0d open outcomes at the end of the test", rx.errors,
+                 rx.ambiguous);
+      end
+      total += rx.errors + rx.ambiguous;
+    end
+    return total;
+  endfunction
 
   // Cases of the design review, gathered from the scoreboard, the models and the tests
   int review_counts[1:27] = '{default: 0};
