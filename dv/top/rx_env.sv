@@ -281,8 +281,7 @@ endtask
 
 task automatic rx_check_counters(int streams[$]);
   int compared = 0;
-  // The stream set keeps no counter for a launch out of range (statistics chapter), only the port set does
-  int stream_ids[$] = '{32, 34, 35, 36, 37, 38, 39, 40, 41, 4, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18};
+  int stream_ids[$] = '{32, 34, 35, 36, 37, 38, 39, 40, 41, 4, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 22};
   int channel_ids[$] = '{33, 42, 43, 44, 4, 7};
   int port_ids[$] = '{32, 4, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 20, 22};
   bit [31:0] value;

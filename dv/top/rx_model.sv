@@ -87,13 +87,31 @@ package kgw_rx_pkg;
   // Counters by set, index and id
   class rx_counters;
     longint value[longint];
+    longint unmapped;
 
     function longint key(int set, int index, int id);
       return (longint'(set) << 32) | (longint'(index) << 8) | longint'(id);
     endfunction
 
+    // Counter map of the statistics unit. The stream set keeps the events, the drop reasons 3 to 7 and 9 to
+    // 19, and the launch-range drop.
+    function bit kept(int set, int index, int id);
+      case (set)
+        SET_STREAM: return index < 256 && ((id >= 32 && id <= 47) || (id >= 3 && id <= 7) || (id >= 9 && id <= 19)
+                                           || id == DROP_LAUNCH_RANGE);
+        SET_CHANNEL: return index < 6 && id < 64;
+        SET_PORT: return index < 2 && id < 64;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    // Count an event, or add it to the unmapped events when it names no counter
     function void add(int set, int index, int id);
       longint k = key(set, index, id);
+      if (!kept(set, index, id)) begin
+        unmapped++;
+        return;
+      end
       if (!value.exists(k)) value[k] = 0;
       value[k]++;
     endfunction

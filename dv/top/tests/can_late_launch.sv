@@ -23,6 +23,8 @@ function automatic int late_offered_on_arrival(int channel, int from);
   return count;
 endfunction
 
+localparam int STATS_UNMAPPED_EVENTS = 3;
+
 task automatic test_can_late_launch();
   int stream = 81;
   int streams[$] = '{81};
@@ -37,6 +39,10 @@ task automatic test_can_late_launch();
   int delivered_before;
   int copies_before;
   bit [31:0] value;
+  bit [31:0] stream_value;
+  bit [31:0] unmapped_before;
+  bit [31:0] unmapped_after;
+  longint unmapped_model;
   $display("can_late_launch: containers already 50 us late for an idle and for a busy controller, then container");
   $display("can_late_launch: times 3 s ahead, 3 s behind and 1.2 s behind, outside the range of -2^30 to 2^31 - 1 ns");
   rx_bring_up(10.0e6, 10.0e6);
@@ -77,6 +83,8 @@ task automatic test_can_late_launch();
   // Out of range, where the container is discarded with its own reason and nothing reaches a channel
   discarded = rx.containers_discarded;
   copies_before = rx.unpacked[stream].size();
+  unmapped_model = rx.counters.unmapped;
+  reg_read(WINDOW_STATS, STATS_UNMAPPED_EVENTS, unmapped_before);
   delivered_before = rx_delivered(channel);
   late_send(stream, 16'd4, rx_linear + 64'sd3_000_000_000, idle_ids);
   wait_ns(30_000);
@@ -90,10 +98,22 @@ task automatic test_can_late_launch();
     read_counter(STAT_SET_PORT, p, DROP_LAUNCH_RANGE, count);
     value += count;
   end
-  $display("can_late_launch: out of range, %0d containers discarded, counter %0d, %0d copies", rx.containers_discarded - discarded,
-           value, rx.unpacked[stream].size() - copies_before);
+  read_counter(STAT_SET_STREAM, stream, DROP_LAUNCH_RANGE, stream_value);
+  $display("can_late_launch: out of range, %0d containers discarded, port counters %0d, stream counter %0d, %0d copies",
+           rx.containers_discarded - discarded, value, stream_value, rx.unpacked[stream].size() - copies_before);
   if (rx.containers_discarded - discarded != 3) error("can_late_launch: the model kept a container out of range");
   if (value != 3) error($sformatf("can_late_launch: %0d containers counted out of range, expected 3", value));
+
+  // Check the stream set's launch-range counter against the model
+  if (longint'(stream_value) != rx.counters.get(kgw_rx_pkg::SET_STREAM, stream, DROP_LAUNCH_RANGE)) begin
+    error($sformatf("can_late_launch: stream %0d launch-range counter is %0d, model %0d", stream, stream_value,
+                    rx.counters.get(kgw_rx_pkg::SET_STREAM, stream, DROP_LAUNCH_RANGE)));
+  end
+  reg_read(WINDOW_STATS, STATS_UNMAPPED_EVENTS, unmapped_after);
+  if (longint'(unmapped_after - unmapped_before) != rx.counters.unmapped - unmapped_model) begin
+    error($sformatf("can_late_launch: %0d unmapped events, model %0d", unmapped_after - unmapped_before,
+                    rx.counters.unmapped - unmapped_model));
+  end
   if (rx_delivered(channel) != delivered_before) error("can_late_launch: a frame of a container out of range was sent");
   rx_acceptance("can_late_launch");
   rx_wrap_up(streams, 1_000_000);
