@@ -5,6 +5,7 @@
   localparam int HOST_INGRESS_LATENCY[PORTS] = '{'h1, 'h2};
   localparam int HOST_EGRESS_LATENCY[PORTS] = '{'h3, 'h4};
   localparam int HOST_TIMESTAMP_LOST = 'h5;
+  localparam int HOST_TIMESTAMP_OVERSIZE = 'h6;
   localparam bit [47:0] HOST_MAC = 48'h02_48_4F_53_54_00;
   localparam bit [15:0] ETHERTYPE_PTP = 16'h88F7;
   localparam bit [15:0] ETHERTYPE_HOST_TEST = 16'h88B6;

@@ -228,6 +228,7 @@ package kgw_ref_host_pkg;
     int                drops[HOST_PORTS][32];
     ref_host_copy      copies[int][HOST_PORTS];
     ref_host_report    drop_reports[$];
+    int                timestamp_oversize;
     ref_host_received  received[$];
     ref_host_frame     resync_discarded[$];
 
@@ -299,6 +300,7 @@ package kgw_ref_host_pkg;
         if (account_checked) account_cells += frame.cells();
         if (frame.data.size() > max_length[p][frame.tc()]) begin
           count(p, HOST_DROP_OVERSIZE);
+          if (frame.stamped()) oversize_report(p, frame);
           continue;
         end
         begin
@@ -310,6 +312,16 @@ package kgw_ref_host_pkg;
         end
       end
       return reason;
+    endfunction
+
+    // Drop report of a tagged copy that the egress scheduler drops as oversize, counted in TIMESTAMP_OVERSIZE
+    function void oversize_report(int port, ref_host_frame frame);
+      ref_host_report report = new();
+      report.port = port;
+      report.tag = frame.tag();
+      report.status = HOST_DROP_OVERSIZE;
+      drop_reports.push_back(report);
+      timestamp_oversize++;
     endfunction
 
     // Egress timestamp report of a copy whose first word was taken at a linear time

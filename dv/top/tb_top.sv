@@ -965,6 +965,7 @@ module tb;
   `include "tests/packing_bulk.sv"
   `include "tests/host_rx.sv"
   `include "tests/ptp_timestamps.sv"
+  `include "tests/host_oversize_reports.sv"
   `include "tests/host_stall.sv"
   `include "tests/host_reset.sv"
   `include "tests/commit_pause.sv"
@@ -1118,6 +1119,7 @@ module tb;
   `KGW_TEST(packing_bulk)
   `KGW_TEST(host_rx)
   `KGW_TEST(ptp_timestamps)
+  `KGW_TEST(host_oversize_reports)
   `KGW_TEST(host_stall)
   `KGW_TEST(host_reset)
   `KGW_TEST(commit_pause)
