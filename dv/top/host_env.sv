@@ -443,7 +443,11 @@
         end
       end
     end
-    $display("tb: host drop counters of both ports compared");
+    reg_read(WINDOW_HOST, HOST_TIMESTAMP_OVERSIZE, value);
+    if (longint'(value) != host_model.timestamp_oversize) begin
+      error($sformatf("TIMESTAMP_OVERSIZE is %0d, model %0d", value, host_model.timestamp_oversize));
+    end
+    $display("tb: host drop counters of both ports and TIMESTAMP_OVERSIZE compared");
   endtask
 
   // Describe what still moves on the host port and the Ethernet ports, or nothing once all has been

@@ -47,15 +47,11 @@ task automatic test_host_oversize_reports();
   host_check_reports();
   host_check_counters();
 
-  // Check the count of oversize drops against the model
+  // Check that the test made the drops it counts on, which host_check_counters compared
   reg_read(WINDOW_HOST, HOST_TIMESTAMP_OVERSIZE, oversize);
   reg_read(WINDOW_HOST, HOST_TIMESTAMP_LOST, lost);
   $display("host_oversize_reports: TIMESTAMP_OVERSIZE %0d, model %0d, TIMESTAMP_LOST %0d", oversize,
            host_model.timestamp_oversize, lost);
-  if (longint'(oversize) != host_model.timestamp_oversize) begin
-    error($sformatf("host_oversize_reports: TIMESTAMP_OVERSIZE is %0d, model %0d", oversize,
-                    host_model.timestamp_oversize));
-  end
   if (host_model.timestamp_oversize != 10) begin
     error($sformatf("host_oversize_reports: the model expects %0d oversize drop reports, the test makes 10",
                     host_model.timestamp_oversize));
