@@ -248,14 +248,11 @@ container build time, the latency bound and the simulation time) that a test
 or the CI run measures rather than a case that a condition at the ports can
 show.
 
-The scoreboard counts a container offered before its container time, and
-``c_built_in_earlier_window`` counts one that was built in an earlier window
-of its class and still waited. The test ``built_early`` makes that case in
-each of its 4 cycles (class 7 open from 40 to 55 us and from 60 to 80 us, a
-slot at 60 us, a lead of 10 us) and fails on any offer before the container
-time.
-The other transmit tests count such offers without failing on them, because
-they have not been run with that count as an error.
+A container offered before its container time is a scoreboard error in
+every transmit test, and ``c_built_in_earlier_window`` counts one that was
+built in an earlier window of its class and still waited. The test
+``built_early`` makes that case in each of its 4 cycles (class 7 open from
+40 to 55 us and from 60 to 80 us, a slot at 60 us, a lead of 10 us).
 
 ``c_same_id_held`` was first not reached in ``can_same_id_mix`` for two
 reasons. The test placed one frame of ID 0x123 among the 32 queued records,
