@@ -5,6 +5,7 @@
   localparam int HOST_INGRESS_LATENCY[PORTS] = '{'h1, 'h2};
   localparam int HOST_EGRESS_LATENCY[PORTS] = '{'h3, 'h4};
   localparam int HOST_TIMESTAMP_LOST = 'h5;
+  localparam int HOST_TIMESTAMP_OVERSIZE = 'h6;
   localparam bit [47:0] HOST_MAC = 48'h02_48_4F_53_54_00;
   localparam bit [15:0] ETHERTYPE_PTP = 16'h88F7;
   localparam bit [15:0] ETHERTYPE_HOST_TEST = 16'h88B6;
@@ -442,7 +443,11 @@
         end
       end
     end
-    $display("tb: host drop counters of both ports compared");
+    reg_read(WINDOW_HOST, HOST_TIMESTAMP_OVERSIZE, value);
+    if (longint'(value) != host_model.timestamp_oversize) begin
+      error($sformatf("TIMESTAMP_OVERSIZE is %0d, model %0d", value, host_model.timestamp_oversize));
+    end
+    $display("tb: host drop counters of both ports and TIMESTAMP_OVERSIZE compared");
   endtask
 
   // Describe what still moves on the host port and the Ethernet ports, or nothing once all has been
