@@ -32,7 +32,7 @@ export POST_MACRO_PLACE_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_tracks.tcl)
 # The units below have many macros whose pins lead far into the logic. Their
 # macros stand in columns with a channel on every pin edge, and M5 keeps
 # 1 um off each pin edge, so that every pin leaves on M4.
-MACRO_COLUMN_UNITS = stats can_ingress packer buf_mgr
+MACRO_COLUMN_UNITS = stats can_ingress packer buf_mgr egress_sched
 ifneq ($(filter $(PNR_UNIT),$(MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_place.tcl)
 export MACRO_PIN_CLEARANCE = 1.0
