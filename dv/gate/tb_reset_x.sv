@@ -5,7 +5,9 @@ module tb;
   import kgw_pkg::*;
 
   localparam int RESET_CYCLES = 8;
-  localparam int CHECK_CYCLES = 2000;
+  localparam int SWEEP_CYCLES = 2112;
+  localparam int AFTER_SWEEP_CYCLES = 500;
+  localparam int CHECK_CYCLES = SWEEP_CYCLES + AFTER_SWEEP_CYCLES;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -172,6 +174,7 @@ module tb;
   always #1500 clk = ~clk;
 
   int unsigned unknown_count = 0;
+  int sweep_end = -1;
 
   // Report one unknown control output
   task automatic check_known(string name, logic [NUM_CAN-1:0] value, int width, int cycle);
@@ -213,15 +216,23 @@ module tb;
     repeat (RESET_CYCLES) @(posedge clk);
     #100 rst_n = 1'b1;
 
-    // Sample the outputs at each falling edge
+    // Sample the outputs at each falling edge, and note when the sweep releases the receive ports
     $display("reset_x: checking 19 control outputs for %0d cycles", CHECK_CYCLES);
     for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk);
       check_controls(cycle);
+      if (sweep_end < 0 && eth_rx_express_tready === '1) begin
+        sweep_end = cycle;
+        $display("reset_x: init sweep over, eth_rx_express_tready high at cycle %0d", cycle);
+      end
       if (cycle % 500 == 0) $display("reset_x: cycle %0d, %0d unknown so far", cycle, unknown_count);
     end
 
-    if (unknown_count != 0) begin
+    // Require a whole sampled stretch after the sweep
+    if (sweep_end < 0 || sweep_end > SWEEP_CYCLES) begin
+      $error("reset_x: the init sweep did not end within %0d cycles", SWEEP_CYCLES);
+      $display("TEST FAILED");
+    end else if (unknown_count != 0) begin
       $error("reset_x: %0d unknown control output samples", unknown_count);
       $display("TEST FAILED");
     end else begin
