@@ -177,12 +177,12 @@ that is not listed and a write to a read-only register return
    * - 0x12
      - ``TIMESTAMP_TAG``
      - RO
-     - 0
+     - none
      - Bits 7:0 tag of the oldest queued timestamp
    * - 0x13, 0x14
      - ``TIMESTAMP_LOW``, ``TIMESTAMP_HIGH``
      - RO
-     - 0
+     - none
      - Oldest queued timestamp, 64-bit linear ns
    * - 0x15
      - ``TIMESTAMP_POP``
@@ -205,19 +205,19 @@ that is not listed and a write to a read-only register return
      - 0
      - Frame descriptor slots in use (0 to 256)
 
-The ``TIMESTAMP_TAG``, ``TIMESTAMP_LOW`` and ``TIMESTAMP_HIGH`` values are
-meaningful only while ``TIMESTAMP_STATUS`` is not zero.
+``TIMESTAMP_TAG``, ``TIMESTAMP_LOW`` and ``TIMESTAMP_HIGH`` are undefined
+while ``TIMESTAMP_STATUS`` is 0.
 
 Tables
 ------
 
-Both tables are written directly, like the packer's calendars. Gate list
-writes need no commit. Class configuration writes arrive inside a commit
-and take effect together in the clock after ``pause_request`` falls (a
-write that arrives with ``pause_request`` low takes effect two clocks after
-it is accepted). The unit raises
-``paused`` in the clock after ``pause_request`` rises, because none of its
-pipelines depend on a staged table.
+Gate list writes go directly into the admin bank, like the packer's
+calendars, and need no commit. Class configuration writes are staged and
+applied by a commit, and take effect together in the clock after
+``pause_request`` falls (a write that arrives with ``pause_request`` low
+takes effect two clocks after it is accepted). The unit raises ``paused``
+in the clock after ``pause_request`` rises, because none of its pipelines
+depend on a staged table.
 
 .. list-table:: Gate list entry (``TABLE_GATE_LIST_A`` or ``_B``,
    index = bank x 256 + entry)
@@ -348,6 +348,8 @@ The unit accepts one flit per clock, from the scheduled lane when that lane
 can move, otherwise from the best-effort lane. A frame joins its class's
 queue when its tail flit is accepted, so the frames of one class leave in
 the order of their tail flits. The unit keeps 256 frame descriptor slots.
+A class's head frame, whose first cell is read ahead, and a frame being sent
+hold no slot, so ``SLOTS_IN_USE`` counts the frames queued behind the heads.
 A head flit waits (``ready`` low) while no slot is free, and a head flit on
 the best-effort lane also waits while 192 slots are taken by best-effort
 frames, so host traffic cannot hold back containers.
@@ -375,11 +377,12 @@ class with the highest number goes first. When no strict class can start,
 deficit round robin runs among the others. A class whose deficit is at
 least its head frame's length may start, the classes taking turns from the
 one after the last one served, and the frame's length is taken from its
-deficit. When
-none of the waiting classes has enough deficit, each of them gets its
-quantum added. A class whose queue is empty has its deficit set to zero.
-Lengths and quanta count the frame bytes without FCS. A new ``quantum`` is
-added from the second clock after its write takes effect.
+deficit. Each engine keeps its own turn. It starts at class 0 after reset
+and moves only when a deficit round robin class is served. When none of the
+waiting classes has enough deficit, each of them gets its quantum added. A
+class whose queue is empty has its deficit set to zero. Lengths and quanta
+count the frame bytes without FCS. A new ``quantum`` is added from the
+second clock after its write takes effect.
 
 A head frame whose length is above its class's current ``max_length`` is
 dropped at the head, whatever its gate, with one ``DROP_OVERSIZE`` event.
