@@ -149,7 +149,9 @@ from the head of that list. The unit reads the head frame's first cell and
 its links ahead of need, so the frame is ready to enter the queue. Whenever
 the queue holds fewer than 32 entries and the backlog holds a frame, the
 ready head frame enters the queue by the queue rules, with the list's launch
-time as its own, and leaves the backlog.
+time as its own, and leaves the backlog. The offer in the clock after a
+"done" status is chosen among the entries already queued. The backlog frame
+that refills the freed entry competes from the following offer.
 
 A frame not yet due must not hold a queue entry that a due frame needs. When
 the queue holds 32 entries and the earliest list's launch time is at most
