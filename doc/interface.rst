@@ -611,7 +611,9 @@ whole block are these:
   tables, and every later lookup uses the new ones.
 - A table read during a commit waits until the commit ends.
 - A direct write into an admin bank that is armed for a configuration change
-  is refused.
+  is refused. A gate list is armed from the write to ``CONFIG_CHANGE`` and a
+  calendar from the rise of ``change_armed`` (at most 75 clocks later), both
+  until ``change_armed`` falls.
 - The order in which two producers' packets reach one sink is free, except
   that a scheduled packet is never kept waiting by a best-effort one.
 

@@ -161,9 +161,13 @@ that clock, as if ``change_armed`` were still high. It fires the old slots
 due before that base time and swaps there as described above. If a
 ``restart`` comes in that clock or before the swap, as it does after a step
 longer than a cycle, the counter swaps banks with the restart instead, and
-the restart starts the new bank's cycles from ``base_time``. While ``change_armed`` is high, table writes
-to that port's calendar and writes to its admin length are refused with
-``resp_error``.
+the restart starts the new bank's cycles from ``base_time``.
+
+While ``change_armed`` is high, table writes to that port's calendar and
+writes to its admin length are refused with ``resp_error``. A calendar or
+admin length write accepted before ``change_armed`` rises (at most 75 clocks
+after the arm) is taken into the admin bank and is part of the armed
+calendar.
 
 The first change after reset is armed while ``running`` is still low, because
 the timer raises ``running`` only when its gate list swaps. The counter runs on
