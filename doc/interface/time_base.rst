@@ -196,7 +196,9 @@ together.
      - Refused
    * - ``CANCEL``
      - arming
-     - Arming stops, nothing is armed
+     - Arming stops, nothing is armed. ``STEP_OFFSET`` keeps its old value
+       if the ``CANCEL`` is taken by clock *k*\ +30 of the ``ARM`` and holds
+       ``O`` if it is taken in *k*\ +31 or later
    * - ``CANCEL``
      - armed, in the clock the step is applied
      - The step is applied and ``STEP_APPLIED`` is set. The cancel has no
