@@ -46,6 +46,7 @@ module kgw_egress_sched_chk
   input logic [GATE_ENTRY_W-1:0] entry_write_data,
   // verilator lint_on UNUSEDSIGNAL
   input logic outputs_follow,
+  input logic entry_advance,
   input logic settled,
   input logic [8:0] current_entry,
 
@@ -143,10 +144,13 @@ module kgw_egress_sched_chk
   // now(s-2) - now(r-3) > A > now(s-3) - now(r-2). Either bank's advance is taken in a swap
   // clock. A time step voids a waiting rise until the gate list has settled and shown its
   // outputs for four clocks, because skipped events fire late while the walk catches up.
+  // An entry starts at each advance of the walker, because the shown index need not change
+  // (entry 0 of the first list after reset follows the idle entry, which also shows index 0).
   gate_op_e entry_op[512];
   logic [8:0] shown_entry;
   logic shown_known;
   logic shown_changed;
+  logic entry_new;
   logic hold_before;
   time_t now_three_before;
   logic rise_open;
@@ -172,6 +176,17 @@ module kgw_egress_sched_chk
   assign hold_entry_started = shown_known && gate_op_e'(entry_op[shown_entry]) == GATE_OP_SET_HOLD
       && shown_changed;
 
+  // Note an advance until the outputs show it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_new <= 1'b0;
+    end else if (entry_advance) begin
+      entry_new <= 1'b1;
+    end else if (outputs_follow) begin
+      entry_new <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     now_three_before <= now_two_before;
     hold_before <= hold_request;
@@ -192,7 +207,7 @@ module kgw_egress_sched_chk
       if (outputs_follow) begin
         shown_known <= 1'b1;
         shown_entry <= current_entry;
-        shown_changed <= !shown_known || current_entry != shown_entry;
+        shown_changed <= !shown_known || entry_new;
       end
       if (hold_entry_started) begin
         rise_open <= 1'b0;
@@ -332,6 +347,7 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .entry_write_addr(entry_write_addr),
   .entry_write_data(entry_write_data),
   .outputs_follow(u_gate_list.outputs_follow),
+  .entry_advance(u_gate_list.advance),
   .settled(u_gate_list.settled),
   .current_entry({u_gate_list.current_bank, u_gate_list.current_index}),
   .in_valid(fabric_in.valid),

@@ -1103,6 +1103,29 @@
     final_checks();
   endtask
 
+  // First list after reset with a set-and-hold entry 0 and a later one that raises nothing
+  task automatic test_hold_first_list();
+    gate_entry_t entries[$];
+    entries.push_back(entry(10_000, 8'h80, GATE_OP_SET_HOLD));
+    entries.push_back(entry(5_000, 8'h7F, GATE_OP_SET));
+    entries.push_back(entry(10_000, 8'h80, GATE_OP_SET_HOLD));
+    entries.push_back(entry(100_000, 8'h7F, GATE_OP_SET_RELEASE));
+    arm_schedule(entries, 125_000, 0, 1_000, 200);
+    wait_swap();
+    for (int index = 0; index < 20; index++) begin
+      void'(make_frame(1, $urandom_range(60, 300), 1'b1, 0));
+    end
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    wait_time(longint'(time_bus.linear_ns) + 4 * 125_000);
+    $display("%0d hold rises, %0d falls, %0d gate checks", hold_rises, hold_falls, gate_checks);
+    if (hold_rises < 4) begin
+      fail($sformatf("only %0d hold rises in four cycles", hold_rises));
+    end
+    drain();
+    final_checks();
+  endtask
+
   initial begin
     errors = 0;
     cycle_number = 0;
@@ -1153,6 +1176,7 @@
       "window_oversize": test_window_oversize();
       "window_boundary": test_window_boundary();
       "link_bypass": test_link_bypass();
+      "hold_first_list": test_hold_first_list();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
