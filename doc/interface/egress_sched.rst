@@ -510,16 +510,21 @@ step in that clock, and no entry advances and no frame starts in it.
 - A step longer than the cycle time of the operating schedule (or of the
   armed one, before the first change) restarts the schedule. The cycle in
   force is found again as ``base + n x cycle_time`` in the new time with the
-  restoring divider and the gate list restarts there. ``cycle.restart``
-  pulses in the clock after ``step_valid`` and ``RESTART_COUNT`` counts it.
-  If an armed change's adjusted base time is at or before the new time, the
-  change takes effect at once, so ``base_time`` and ``cycle_time`` already
-  hold their new values in the clock of the pulse, and ``change_armed``
-  falls in that clock. The packer then swaps its calendar bank without
-  waiting for its own swap time (packer chapter). During the restart ``gate_state`` and ``hold_request`` keep
-  their values and no frame starts. The restart takes about 70 clocks, and
-  longer when a change is being armed at the same time, because the two
-  share the divider.
+  restoring divider and the gate list restarts there. A new time before the
+  operating base time gives a negative ``n``, as in the packer's calendar
+  (packer chapter), and the list runs there with its gates, guard band and
+  holds. ``cycle.restart`` pulses in the clock after ``step_valid`` and
+  ``RESTART_COUNT`` counts it. If an armed change's adjusted base time is at
+  or before the new time, the change takes effect at once, so ``base_time``
+  and ``cycle_time`` already hold their new values in the clock of the
+  pulse, and ``change_armed`` falls in that clock. The packer then swaps its
+  calendar bank without waiting for its own swap time (packer chapter).
+  During the restart ``gate_state`` and ``hold_request`` keep their values
+  and no frame starts. The restart takes about 70 clocks, and longer when a
+  change is being armed at the same time, because the two share the
+  divider. Once it ends, ``hold_request`` shows the latest event due. Before
+  the first event of the restarted cycle, that is the last hold or release
+  event of the previous cycle of the same list.
 
 Statistics
 ----------
@@ -613,6 +618,12 @@ runner does.
      - exact
      - exact on every clock checked
      - ``long_list``
+   * - ``gate_state`` and ``hold_request`` after restarts to before the base
+       time and into entry 0 of a later cycle
+     - exact
+     - exact on every clock checked
+     - ``restart_before_base``, ``restart_before_base_far``,
+       ``restart_divide``, ``restart_hold``
    * - Frames over the window limit dropped and counted, classes behind them
        sent
      - every such frame

@@ -137,7 +137,7 @@ module kgw_egress_sched_formal
   logic entry_read_valid;
   logic [GATE_ENTRY_W-1:0] entry_read_data;
   logic walk_read_grant;
-  logic [39:0] walk_read_data;
+  logic [GATE_ENTRY_W-1:0] walk_read_data;
 
   // Write the list in the first clocks
   assign entry_write = clock_count >= 6'd1 && clock_count <= 6'(ENTRIES);
@@ -182,6 +182,8 @@ module kgw_egress_sched_formal
     .restarting(1'b0),
     .rebuild(rebuild),
     .rebuild_start(cycle_start),
+    .last_event_known(1'b0),
+    .last_event_hold(1'b0),
     .swap_event(swap_event),
     .gate_state(gate_state),
     .settled(settled),

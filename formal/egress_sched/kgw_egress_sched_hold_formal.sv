@@ -127,6 +127,21 @@ module kgw_egress_sched_hold_formal
     end
   end
 
+  // Last hold or release entry of the list, as the class window walk reports it
+  logic last_event_known;
+  logic last_event_hold;
+
+  always_comb begin
+    last_event_known = 1'b0;
+    last_event_hold = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (entry_length[i] != '0 && (op[i] == 2'd1 || op[i] == 2'd2)) begin
+        last_event_known = 1'b1;
+        last_event_hold = op[i] == 2'd1;
+      end
+    end
+  end
+
   // Gate list, operating bank 0, every gate open
   logic entry_write;
   logic [8:0] entry_write_addr;
@@ -144,7 +159,7 @@ module kgw_egress_sched_hold_formal
   logic entry_read_valid;
   logic [GATE_ENTRY_W-1:0] entry_read_data;
   logic walk_read_grant;
-  logic [39:0] walk_read_data;
+  logic [GATE_ENTRY_W-1:0] walk_read_data;
   logic [1:0] write_index;
 
   assign write_index = 2'(clock_count - 6'd1);
@@ -185,6 +200,8 @@ module kgw_egress_sched_hold_formal
     .restarting(1'b0),
     .rebuild(rebuild),
     .rebuild_start(cycle_start),
+    .last_event_known(last_event_known),
+    .last_event_hold(last_event_hold),
     .swap_event(swap_event),
     .gate_state(gate_state),
     .settled(settled),

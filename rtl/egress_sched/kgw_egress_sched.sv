@@ -63,7 +63,9 @@ module kgw_egress_sched
   logic walk_read;
   logic [8:0] walk_read_addr;
   logic walk_read_grant;
-  logic [39:0] walk_read_data;
+  logic [GATE_ENTRY_W-1:0] walk_read_data;
+  logic last_event_known;
+  logic last_event_hold;
   logic change_armed_before;
   logic change_taken;
   logic [NUM_TC-1:0] window_check;
@@ -308,7 +310,9 @@ module kgw_egress_sched
     .read_data(walk_read_data),
     .change_taken(change_taken),
     .window_check(window_check),
-    .window_limit(window_limit)
+    .window_limit(window_limit),
+    .last_event_known(last_event_known),
+    .last_event_hold(last_event_hold)
   );
 
   // Schedule seen by the packer
@@ -354,6 +358,8 @@ module kgw_egress_sched
     .restarting(restarting),
     .rebuild(rebuild),
     .rebuild_start(rebuild_start),
+    .last_event_known(last_event_known),
+    .last_event_hold(last_event_hold),
     .swap_event(swap_event),
     .gate_state(gate_state),
     .settled(settled),

@@ -19,7 +19,7 @@ module kgw_egress_sched_gate_list
   input logic walk_read,
   input logic [8:0] walk_read_addr,
   output logic walk_read_grant,
-  output logic [39:0] walk_read_data,
+  output logic [GATE_ENTRY_W-1:0] walk_read_data,
 
   input logic [1:0][8:0] entry_count,
   input logic running,
@@ -37,6 +37,8 @@ module kgw_egress_sched_gate_list
   input logic restarting,
   input logic rebuild,
   input time_t rebuild_start,
+  input logic last_event_known,
+  input logic last_event_hold,
 
   output logic swap_event,
   output logic [NUM_TC-1:0] gate_state,
@@ -186,7 +188,7 @@ module kgw_egress_sched_gate_list
 
   // Let the window walker read when neither the scanner nor a table read does
   assign walk_read_grant = walk_read && !scan_issue && !entry_read;
-  assign walk_read_data = ram_read_data[39:0];
+  assign walk_read_data = ram_read_data;
 
   // Share the read port
   assign ram_read_enable = scan_issue || entry_read || walk_read_grant;
@@ -396,6 +398,12 @@ module kgw_egress_sched_gate_list
         scan_start <= virtual_entry.end_time;
         scan_cycle_end <= virtual_entry.next_cycle_end;
         fresh_count <= 3'(FRESH_CLOCKS);
+
+        // Start from the last event of the previous cycle, because the walk from the cycle
+        // start applies only the events of the restarted cycle
+        if (running && last_event_known) begin
+          hold_level <= last_event_hold;
+        end
       end else if (flush) begin
         for (int slot = 0; slot < DEPTH; slot++) begin
           if (head_cut && ($clog2(DEPTH))'(slot) > cut_slot) begin

@@ -90,6 +90,12 @@ module kgw_egress_sched_timer
   logic [HALF_W:0] restart_low;
   logic [HALF_W-1:0] restart_high_plain;
   logic [HALF_W-1:0] restart_high_borrowed;
+  logic [LINEAR_W-1:0] restart_ahead;
+  logic [HALF_W:0] ahead_low;
+  logic [HALF_W-1:0] ahead_high_plain;
+  logic [HALF_W-1:0] ahead_high_borrowed;
+  logic restart_before_base;
+  logic [31:0] restart_back;
   time_t cycle_start;
 
   logic [LINEAR_W-1:0] near_difference;
@@ -110,11 +116,12 @@ module kgw_egress_sched_timer
   logic divider_for_step;
 
   // Divider shared by arming and restart, restart first
-  assign divider_start_step = step_state == STEP_OFFSET && running && !restart_difference[LINEAR_W-1] && !divider_busy;
+  assign divider_start_step = step_state == STEP_OFFSET && running && !divider_busy;
   assign divider_start_arm = arm_state == ARM_COMPARE && !arm_difference[LINEAR_W-1] && arm_difference != '0 && !divider_busy
     && !divider_start_step;
   assign divider_start = divider_start_step || divider_start_arm;
-  assign divider_dividend = divider_start_step ? restart_difference : arm_difference;
+  assign divider_dividend = !divider_start_step ? arm_difference
+                          : restart_before_base ? restart_ahead : restart_difference;
   assign divider_divisor = divider_start_step ? oper_cycle_time : admin_cycle_time;
 
   kgw_egress_sched_divider u_divider (
@@ -245,8 +252,6 @@ module kgw_egress_sched_timer
         STEP_OFFSET: begin
           if (!running) begin
             step_state <= STEP_REBUILD;
-          end else if (restart_difference[LINEAR_W-1]) begin
-            step_state <= STEP_START;
           end else if (divider_start_step) begin
             step_state <= STEP_DIVIDE;
           end
@@ -266,7 +271,8 @@ module kgw_egress_sched_timer
     end
   end
 
-  // Find the start of the running cycle
+  // Find the start of the running cycle. Before the base time the divider takes the distance
+  // to the base, and the cycle start is rounded down from the new time.
   always_ff @(posedge clk) begin
     unique case (step_state)
       STEP_SAMPLE: begin
@@ -274,14 +280,26 @@ module kgw_egress_sched_timer
         restart_low <= {1'b0, now[HALF_W-1:0]} + {1'b0, ~oper_base_time[HALF_W-1:0]} + 1'b1;
         restart_high_plain <= now[LINEAR_W-1:HALF_W] - oper_base_time[LINEAR_W-1:HALF_W];
         restart_high_borrowed <= now[LINEAR_W-1:HALF_W] + ~oper_base_time[LINEAR_W-1:HALF_W];
+        ahead_low <= {1'b0, oper_base_time[HALF_W-1:0]} + {1'b0, ~now[HALF_W-1:0]} + 1'b1;
+        ahead_high_plain <= oper_base_time[LINEAR_W-1:HALF_W] - now[LINEAR_W-1:HALF_W];
+        ahead_high_borrowed <= oper_base_time[LINEAR_W-1:HALF_W] + ~now[LINEAR_W-1:HALF_W];
       end
       STEP_OFFSET: begin
         cycle_start <= oper_base_time[TIME_W-1:0];
       end
       STEP_DIVIDE: begin
         if (divider_done && divider_for_step) begin
-          cycle_start <= restart_now - divider_remainder;
+          if (!restart_before_base) begin
+            restart_back <= divider_remainder;
+          end else if (divider_remainder == '0) begin
+            restart_back <= '0;
+          end else begin
+            restart_back <= oper_cycle_time - divider_remainder;
+          end
         end
+      end
+      STEP_START: begin
+        cycle_start <= restart_now - restart_back;
       end
       default: begin
       end
@@ -309,6 +327,8 @@ module kgw_egress_sched_timer
                             near_low[HALF_W-1:0]};
   assign restart_difference = {restart_low[HALF_W] ? restart_high_plain : restart_high_borrowed,
                                restart_low[HALF_W-1:0]};
+  assign restart_ahead = {ahead_low[HALF_W] ? ahead_high_plain : ahead_high_borrowed, ahead_low[HALF_W-1:0]};
+  assign restart_before_base = restart_difference[LINEAR_W-1];
 
   // Operating schedule, armed change and swap
   always_ff @(posedge clk) begin

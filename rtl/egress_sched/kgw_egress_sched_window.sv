@@ -15,11 +15,13 @@ module kgw_egress_sched_window
   output logic read_valid,
   output logic [8:0] read_addr,
   input logic read_grant,
-  input logic [39:0] read_data,
+  input logic [GATE_ENTRY_W-1:0] read_data,
 
   input logic change_taken,
   output logic [NUM_TC-1:0] window_check,
-  output logic [NUM_TC-1:0][31:0] window_limit
+  output logic [NUM_TC-1:0][31:0] window_limit,
+  output logic last_event_known,
+  output logic last_event_hold
 );
 
   // A run is counted over the entries that the guard band lookahead can see
@@ -50,6 +52,7 @@ module kgw_egress_sched_window
   // Decoded entry
   logic [31:0] interval;
   logic [NUM_TC-1:0] gates;
+  gate_op_e op;
   logic last_entry;
   logic covers;
   logic [31:0] effective;
@@ -63,6 +66,8 @@ module kgw_egress_sched_window
   logic oper_pending;
   logic [NUM_TC-1:0][31:0] next_limit;
   logic [NUM_TC-1:0] next_check;
+  logic cycle_event_seen;
+  logic cycle_event_hold;
 
   // Read one entry at a time
   assign read_valid = state == WALK_READ;
@@ -123,6 +128,7 @@ module kgw_egress_sched_window
     if (state == WALK_DATA) begin
       interval <= read_data[31:0];
       gates <= read_data[39:32];
+      op <= gate_op_e'(read_data[41:40]);
       interval_delta <= read_data[31:0] - lengths[RUN_DEPTH-1];
       remaining_delta <= remaining - lengths[RUN_DEPTH-1];
       reaches_end <= last_entry || covers;
@@ -149,8 +155,14 @@ module kgw_egress_sched_window
       run_count <= '0;
       run_sum <= '0;
       longest <= '0;
+      cycle_event_seen <= 1'b0;
+      cycle_event_hold <= 1'b0;
     end else begin
       if (state == WALK_ADD) begin
+        if (effective_nonzero && !wrapped && (op == GATE_OP_SET_HOLD || op == GATE_OP_SET_RELEASE)) begin
+          cycle_event_seen <= 1'b1;
+          cycle_event_hold <= op == GATE_OP_SET_HOLD;
+        end
         if (effective_nonzero) begin
           lengths <= {lengths[RUN_DEPTH-2:0], effective};
           for (int tc = 0; tc < NUM_TC; tc++) begin
@@ -215,6 +227,20 @@ module kgw_egress_sched_window
   always_ff @(posedge clk) begin
     if ((change_taken && next_ready) || (oper_pending && next_ready)) begin
       window_limit <= next_limit;
+    end
+  end
+
+  // Keep the last hold or release event of a cycle of the list in force, for restarts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_event_known <= 1'b0;
+      last_event_hold <= 1'b0;
+    end else if (change_taken) begin
+      last_event_known <= next_ready && cycle_event_seen;
+      last_event_hold <= cycle_event_hold;
+    end else if (oper_pending && next_ready && !start) begin
+      last_event_known <= cycle_event_seen;
+      last_event_hold <= cycle_event_hold;
     end
   end
 

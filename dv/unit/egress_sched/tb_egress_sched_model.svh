@@ -48,6 +48,10 @@
   longint lead_model;
   era_t eras[$];
 
+  // Era kept in force back to before its start by a restart, or -1
+  int restart_era;
+  bit restart_hold;
+
   // Held entry after a short backward step
   bit override_valid;
   longint override_end;
@@ -97,6 +101,9 @@
       if (eras[index].start <= t) begin
         era_index = index;
       end
+    end
+    if (era_index < restart_era) begin
+      era_index = restart_era;
     end
     position.gated = era_index >= 0;
     position.era = era_index;
@@ -197,6 +204,9 @@
         era_index = index;
       end
     end
+    if (era_index < restart_era) begin
+      era_index = restart_era;
+    end
     if (era_index < 0) begin
       return -1;
     end
@@ -284,6 +294,45 @@
     return level;
   endfunction
 
+  // Hold level after a restart, from the last event of a cycle of the list and then the events
+  // of the restarted cycle up to the entry in force
+  function automatic bit restart_level(position_t position, bit level);
+    longint entry_begin;
+    longint entry_end;
+    longint cycle_time;
+    int count;
+    if (!position.gated) begin
+      return 1'b0;
+    end
+    cycle_time = eras[position.era].cycle_time;
+    count = eras[position.era].count;
+    for (int pass = 0; pass < 2; pass++) begin
+      entry_begin = 0;
+      for (int entry = 0; entry < count; entry++) begin
+        if (pass == 1 && entry > position.index) begin
+          break;
+        end
+        if (entry == count - 1) begin
+          entry_end = cycle_time;
+        end else begin
+          entry_end = entry_begin + longint'(eras[position.era].entries[entry].interval);
+          if (entry_end > cycle_time) begin
+            entry_end = cycle_time;
+          end
+        end
+        if (entry_end > entry_begin) begin
+          if (eras[position.era].entries[entry].op == GATE_OP_SET_HOLD) begin
+            level = 1'b1;
+          end else if (eras[position.era].entries[entry].op == GATE_OP_SET_RELEASE) begin
+            level = 1'b0;
+          end
+        end
+        entry_begin = entry_end;
+      end
+    end
+    return level;
+  endfunction
+
   // Track the entry in force and its hold level, clock by clock
   longint time_history[8];
   int settle_count;
@@ -310,7 +359,10 @@
     end
     position = position_at(now_sampled);
     if (position.index != model_position.index || position.start != model_position.start || position.era != model_position.era) begin
-      if (position.op == GATE_OP_SET_HOLD) begin
+      if (restart_hold) begin
+        model_hold_level = restart_level(position, model_hold_level);
+        restart_hold = 1'b0;
+      end else if (position.op == GATE_OP_SET_HOLD) begin
         model_hold_level = 1'b1;
       end else if (position.op == GATE_OP_SET_RELEASE) begin
         model_hold_level = 1'b0;
@@ -355,6 +407,8 @@
   task automatic apply_step(input longint offset);
     position_t position;
     longint time_before;
+    longint cycle_time;
+    bit restart;
     time_before = longint'(time_bus.linear_ns);
     position = position_at(time_before);
     if (offset < 0 && eras.size() > 0 && -offset <= eras[eras.size()-1].cycle_time) begin
@@ -362,9 +416,17 @@
       override_end = position.finish;
       override_gates = position.gates;
     end
+
+    // Keep the running list in force before its base time after a restart
+    cycle_time = position.gated ? eras[position.era].cycle_time : (eras.size() > 0 ? eras[eras.size()-1].cycle_time : 0);
+    restart = eras.size() > 0 && (offset > cycle_time || offset < -cycle_time);
+    if (restart && position.gated && time_before + INCREMENT_NS + offset < eras[position.era].start) begin
+      restart_era = position.era;
+    end
     pending_step = offset;
     step_request = 1'b1;
     @(posedge clk);
     #1;
+    restart_hold = restart;
     settle(SETTLE_CLOCKS);
   endtask

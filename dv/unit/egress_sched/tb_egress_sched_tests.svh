@@ -40,6 +40,8 @@
     byte_time_model = 8;
     timestamp_correction_model = 0;
     override_valid = 1'b0;
+    restart_era = -1;
+    restart_hold = 1'b0;
     model_hold_level = 1'b0;
     timestamp_expect.delete();
     timestamp_pulses = 0;
@@ -1103,6 +1105,214 @@
     final_checks();
   endtask
 
+  // List of 125 us with two express windows, each behind a hold
+  function automatic void express_list(ref gate_entry_t entries[$]);
+    entries.delete();
+    entries.push_back(entry(30_000, 8'h3F, GATE_OP_SET));
+    entries.push_back(entry(20_000, 8'hC0, GATE_OP_SET_HOLD));
+    entries.push_back(entry(40_000, 8'h3F, GATE_OP_SET_RELEASE));
+    entries.push_back(entry(20_000, 8'hC0, GATE_OP_SET_HOLD));
+    entries.push_back(entry(15_000, 8'hFF, GATE_OP_SET_RELEASE));
+  endfunction
+
+  task automatic expect_outputs(input string label, input logic [7:0] gates, input bit hold);
+    if (gate_state !== gates || hold_request !== hold) begin
+      fail($sformatf("%s: gate_state %02h hold_request %0d at %0d, expected %02h and %0d", label, gate_state, hold_request,
+                     time_bus.linear_ns, gates, hold));
+    end else begin
+      $display("%s: gate_state %02h hold_request %0d at %0d", label, gate_state, hold_request, time_bus.linear_ns);
+    end
+  endtask
+
+  // A step back to before the base time restarts the list in the cycle in force
+  task automatic test_restart_before_base();
+    gate_entry_t entries[$];
+    longint base;
+    int early_frames;
+    express_list(entries);
+    base = longint'(time_bus.linear_ns) + 1_000_000;
+    arm_schedule(entries, 125_000, base, 2_000, 500);
+    wait_swap();
+    base = eras[0].start;
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+
+    // Step from inside entry 3 of cycle 0 to 15 us into cycle -1
+    wait_time(base + 90_100);
+    expect_outputs("before the step", 8'hC0, 1'b1);
+    apply_step(-200_000);
+    $display("stepped to %0d, %0d ns before the base time", time_bus.linear_ns, base - longint'(time_bus.linear_ns));
+    for (int index = 0; index < 24; index++) begin
+      void'(make_frame(1, $urandom_range(60, 300), 1'b1, 0));
+    end
+
+    // Check the entries and events of cycle -1
+    wait_time(base - 125_000 + 20_000);
+    expect_outputs("cycle -1 entry 0", 8'h3F, 1'b0);
+    wait_time(base - 125_000 + 28_100);
+    expect_outputs("cycle -1 hold event", 8'h3F, 1'b1);
+    wait_time(base - 125_000 + 30_100);
+    expect_outputs("cycle -1 entry 1", 8'hC0, 1'b1);
+    wait_time(base - 125_000 + 49_600);
+    expect_outputs("cycle -1 release event", 8'hC0, 1'b0);
+    wait_time(base - 125_000 + 50_100);
+    expect_outputs("cycle -1 entry 2", 8'h3F, 1'b0);
+    wait_time(base + 10_000);
+    if (restart_pulses != 1) begin
+      fail($sformatf("%0d restart pulses after a step back to before the base time", restart_pulses));
+    end
+    early_frames = 0;
+    foreach (frames[id]) begin
+      if (frames[id].sent && frames[id].offered_time < base) begin
+        early_frames++;
+      end
+    end
+    $display("%0d class 1 frames offered before the base time, %0d gate checks", early_frames, gate_checks);
+    if (early_frames == 0) begin
+      fail("no class 1 frame left in cycle -1");
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // A step two cycles back from the base time, with containers due in cycle -1
+  task automatic test_restart_before_base_far();
+    gate_entry_t entries[$];
+    longint base;
+    int first;
+    int second;
+    express_list(entries);
+    base = longint'(time_bus.linear_ns) + 1_000_000;
+    arm_schedule(entries, 125_000, base, 2_000, 500);
+    wait_swap();
+    base = eras[0].start;
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+
+    // Step from inside entry 2 of cycle 0 to 20 us into cycle -2
+    wait_time(base + 70_000);
+    expect_outputs("before the step", 8'h3F, 1'b0);
+    apply_step(-300_000);
+    $display("stepped to %0d, %0d ns before the base time", time_bus.linear_ns, base - longint'(time_bus.linear_ns));
+    wait_time(base - 250_000 + 25_000);
+    expect_outputs("cycle -2 entry 0", 8'h3F, 1'b0);
+    wait_time(base - 250_000 + 28_100);
+    expect_outputs("cycle -2 hold event", 8'h3F, 1'b1);
+    wait_time(base - 250_000 + 30_100);
+    expect_outputs("cycle -2 entry 1", 8'hC0, 1'b1);
+
+    // Containers of the slots of cycle -1
+    first = make_frame(7, 100, 1'b0, base - 94_500);
+    second = make_frame(7, 100, 1'b0, base - 34_000);
+    wait_time(base - 125_000 + 88_100);
+    expect_outputs("cycle -1 second hold event", 8'h3F, 1'b1);
+    wait_time(base - 125_000 + 109_600);
+    expect_outputs("cycle -1 second release event", 8'hC0, 1'b0);
+    wait_time(base + 10_000);
+    foreach (frames[id]) begin
+      if (id == first || id == second) begin
+        $display("container %0d due at %0d offered at %0d", id, frames[id].container_time, frames[id].offered_time);
+        if (!frames[id].sent || frames[id].offered_time > frames[id].container_time + 1_000) begin
+          fail($sformatf("container %0d due at %0d left late or not at all", id, frames[id].container_time));
+        end
+      end
+    end
+    if (restart_pulses != 1) begin
+      fail($sformatf("%0d restart pulses after a step back to before the base time", restart_pulses));
+    end
+    $display("%0d gate checks", gate_checks);
+    drain();
+    final_checks();
+  endtask
+
+  // Hold after a long step into entry 0, before any event of its cycle
+  task automatic restart_hold_case(input longint from_offset, input longint step, input bit level_before, input bit level_after);
+    longint cycle_start;
+    cycle_start = eras[eras.size()-1].start;
+    cycle_start = cycle_start + ((longint'(time_bus.linear_ns) - cycle_start) / 125_000 + 1) * 125_000;
+    wait_time(cycle_start + from_offset);
+    if (hold_request !== level_before) begin
+      fail($sformatf("hold_request %0d at %0d into the cycle before the step", hold_request, from_offset));
+    end
+    apply_step(step);
+    wait_clocks(250);
+    if (hold_request !== level_after) begin
+      fail($sformatf("hold_request %0d 250 clocks after a step of %0d ns, expected %0d", hold_request, step, level_after));
+    end else begin
+      $display("step of %0d ns from %0d ns into a cycle: hold_request %0d", step, from_offset, hold_request);
+    end
+    wait_time(longint'(time_bus.linear_ns) + 2 * 125_000);
+  endtask
+
+  task automatic test_restart_hold();
+    gate_entry_t entries[$];
+    express_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+
+    // Hold high in entry 3, the release of entry 4 due
+    restart_hold_case(100_000, 2 * 125_000 + 30_000, 1'b1, 1'b0);
+    restart_hold_case(100_000, 40 * 125_000 + 30_000, 1'b1, 1'b0);
+
+    // Hold low in entry 1, the hold of entry 2 due
+    entries.delete();
+    entries.push_back(entry(30_000, 8'h3F, GATE_OP_SET));
+    entries.push_back(entry(50_000, 8'h3F, GATE_OP_SET_RELEASE));
+    entries.push_back(entry(45_000, 8'hC0, GATE_OP_SET_HOLD));
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    restart_hold_case(40_000, 2 * 125_000 + 90_000, 1'b0, 1'b1);
+    restart_hold_case(40_000, 17 * 125_000 + 90_000, 1'b0, 1'b1);
+    $display("%0d hold rises, %0d falls, %0d gate checks", hold_rises, hold_falls, gate_checks);
+    drain();
+    final_checks();
+  endtask
+
+  // Step to a target time and compare the restarted cycle start with floor division
+  task automatic restart_divide_case(input longint target);
+    longint base;
+    longint expected;
+    base = eras[0].start;
+    apply_step(target - longint'(time_bus.linear_ns) - INCREMENT_NS);
+    wait_clocks(300);
+    expected = base + floor_div(target - base, 125_000) * 125_000;
+    if (u_dut.u_timer.rebuild_start !== time_t'(expected)) begin
+      fail($sformatf("restart to %0d ns from the base time starts its cycle at %0d, expected %0d", target - base,
+                     u_dut.u_timer.rebuild_start, time_t'(expected)));
+    end else begin
+      $display("restart to %0d ns from the base time: cycle start %0d ns from it", target - base, expected - base);
+    end
+    wait_time(longint'(time_bus.linear_ns) + 2 * 125_000);
+  endtask
+
+  task automatic test_restart_divide();
+    gate_entry_t entries[$];
+    longint base;
+    express_list(entries);
+    base = longint'(time_bus.linear_ns) + 1_000_000;
+    arm_schedule(entries, 125_000, base, 2_000, 500);
+    wait_swap();
+    base = eras[0].start;
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    wait_time(base + 60_000);
+
+    // On a cycle start, just after one, about 1 s before the base time, just before one and after it
+    restart_divide_case(base - 2 * 125_000);
+    restart_divide_case(base - 3 * 125_000 + 1);
+    restart_divide_case(base - 999_900_001);
+    restart_divide_case(base - 125_000 - 10);
+    restart_divide_case(base + 5 * 125_000 + 17);
+    if (restart_pulses != 5) begin
+      fail($sformatf("%0d restart pulses after five long steps", restart_pulses));
+    end
+    $display("%0d hold rises, %0d gate checks", hold_rises, gate_checks);
+    drain();
+    final_checks();
+  endtask
+
   // First list after reset with a set-and-hold entry 0 and a later one that raises nothing
   task automatic test_hold_first_list();
     gate_entry_t entries[$];
@@ -1176,7 +1386,11 @@
       "window_oversize": test_window_oversize();
       "window_boundary": test_window_boundary();
       "link_bypass": test_link_bypass();
+      "restart_before_base": test_restart_before_base();
+      "restart_before_base_far": test_restart_before_base_far();
+      "restart_hold": test_restart_hold();
       "hold_first_list": test_hold_first_list();
+      "restart_divide": test_restart_divide();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
