@@ -166,8 +166,9 @@ Proofs
      - Reached
    * - ``egress_sched.hold``
      - ``hold_request`` rises exactly two clocks after the time reaches a
-       set-and-hold entry's start less the hold advance, and is high after
-       every such event (advances of 6 ns or more)
+       set-and-hold entry's start less the hold advance, is high after
+       every such event, and shows the latest event due in the first clock
+       checked after a restart (advances of 6 ns or more)
      - Bounded, depth 16
      - No failure
    * - ``egress_sched.hold_short``
@@ -175,7 +176,8 @@ Proofs
      - Bounded, depth 16
      - No failure
    * - ``egress_sched.hold_reach``
-     - A checked rise on a hold event, a checked fall on a release event
+     - A checked rise on a hold event, a checked fall on a release event,
+       and a first level checked after a restart both high and low
      - Cover, depth 16
      - Both reached
    * - ``can_egress.order``
@@ -332,9 +334,14 @@ clock after the first clock whose time reached a set-and-hold entry's start
 less the hold advance, and such an event must leave it high unless a release
 event falls in the same clock. The check starts in the second clock after
 the outputs first follow the walk, because the first update after a restart
-shows the hold level of the entries passed. The cover task ``hold_reach``
-shows a checked rise on a hold event and a checked fall on a release event,
-both first in step 10.
+shows the hold level of the entries passed. In that first clock checked,
+``hold_request`` must show the level of the latest event reached, taken over
+the events of the previous cycle, the restarted cycle and the next. The
+harness gives the gate list the operation of the last hold or release entry
+that runs, as the class window walk does in the unit. The cover task
+``hold_reach`` shows a checked rise on a hold event, a checked fall on a
+release event and a first level checked after the restart both high and
+low, all first in step 10.
 
 Both tasks are bounded at depth 16, so they check steps 10 to 15 at least,
 about 18 to 24 ns of time after the outputs follow the restart. That covers
@@ -504,8 +511,9 @@ Assertions in simulation
      - ``a_hold_advance``
      - When a set-and-hold entry comes into force after a rise of
        ``hold_request``, the two lie the operating or the admin hold advance
-       apart, within the times of the clocks that showed them (after a time
-       step or a restart the check rests until the gate list has caught up)
+       apart, within the times of the clocks that showed them (each advance
+       of the walk starts an entry, and after a time step or a restart the
+       check rests until the gate list has caught up)
    * - ``kgw_can_egress_chk``
      - ``a_same_key_order``
      - A chosen entry has no entry of its key ahead of it in the queue that
@@ -594,6 +602,12 @@ same bugs break the induction, which also fails the task.
    * - ``kgw_egress_sched_gate_list.sv``: the hold event 20 ns early
      - ``a_hold_advance`` in ``hold``
      - Assertion fired
+   * - ``kgw_egress_sched_gate_list.sv``: both hold events one time
+       increment early (``- 32'd3`` on ``admin_hold_event`` and
+       ``oper_hold_event``)
+     - ``a_hold_advance`` in ``hold_first_list``, ``hold`` and
+       ``restart_hold``
+     - Assertion fired in each
    * - ``kgw_egress_sched_select.sv``: the deadline leaves out the wire time
      - ``egress_sched.express``
      - Frame into a closed gate at step 8
@@ -605,6 +619,10 @@ same bugs break the induction, which also fails the task.
        through an advance (``hold_follow = outputs_follow``)
      - ``egress_sched.hold_short``
      - Hold low after a hold event at step 10
+   * - ``kgw_egress_sched_gate_list.sv``: a rebuild leaves ``hold_level`` as
+       it was (the start from the last event of the previous cycle left out)
+     - ``egress_sched.hold``
+     - Wrong level in the first clock checked, at step 10
    * - ``kgw_can_egress_queue.sv``: a new entry is placed ahead of the
        entries of its key (``<`` for ``<=`` in the probe compare)
      - ``can_egress.order``; ``a_same_key_order`` in ``idle_latency``,

@@ -258,6 +258,35 @@ module kgw_egress_sched_hold_formal
     end
   end
 
+  // Level of the latest event reached by the time of two clocks back, the previous cycle's
+  // events included
+  logic level_known;
+  logic level_due;
+
+  always_comb begin
+    level_known = 1'b0;
+    level_due = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        time_t entry_begin;
+        time_t event_time;
+        if (k == 0) begin
+          entry_begin = cycle_base - time_t'(cycle_time) + entry_start[i];
+        end else if (k == 1) begin
+          entry_begin = cycle_base + entry_start[i];
+        end else begin
+          entry_begin = cycle_base + time_t'(cycle_time) + entry_start[i];
+        end
+        event_time = entry_begin - time_t'(op[i] == 2'd1 ? hold_advance : release_advance);
+        if (entry_length[i] != '0 && (op[i] == 2'd1 || op[i] == 2'd2)
+            && time_reached(now_two_before, event_time)) begin
+          level_known = 1'b1;
+          level_due = op[i] == 2'd1;
+        end
+      end
+    end
+  end
+
   // Skip the first update after the restart, which shows the hold level of the entries passed
   logic followed;
   logic followed_before;
@@ -275,12 +304,25 @@ module kgw_egress_sched_hold_formal
 
   assign checking = clock_count >= 6'(WARM_CLOCKS) && followed_before;
 
+  // Note the first clock checked
+  logic checked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked <= 1'b0;
+    end else if (checking) begin
+      checked <= 1'b1;
+    end
+  end
+
   // Hold rises exactly when the time of two clocks back first reaches a hold event
   always_comb begin
 `ifdef REACH
     if (checking) begin
       cover (hold_request && !hold_before && hold_due != '0);
       cover (!hold_request && hold_before && release_due != '0);
+      cover (!checked && level_known && hold_request);
+      cover (!checked && level_known && !hold_request);
     end
 `else
     if (checking) begin
@@ -289,6 +331,11 @@ module kgw_egress_sched_hold_formal
       end
       if (hold_due != '0 && release_due == '0) begin
         assert (hold_request);
+      end
+
+      // Show the latest event due once the restart has caught up
+      if (!checked && level_known) begin
+        assert (hold_request == level_due);
       end
     end
 `endif
