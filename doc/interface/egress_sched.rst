@@ -569,6 +569,11 @@ Limits
   time further ahead is cut once it comes within 1.07 s.
 - A backward step to more than 1 s before the operating base time is not
   supported.
+- The level that a restart starts ``hold_request`` from is found by the
+  class window walk, which reads the list once after the change is armed
+  (3 clocks per entry, and longer while the gate list or table reads take
+  the read port). A restart of a list whose walk has not yet ended keeps the level
+  from before the step until the first event of the restarted cycle.
 - A step that arrives while a change is being armed (75 clocks) can leave
   the adjusted base time closer than the margin.
 - Entries shorter than about 10 ns per entry on average cannot be walked in
