@@ -513,16 +513,21 @@ step in that clock, and no entry advances and no frame starts in it.
 - A step longer than the cycle time of the operating schedule (or of the
   armed one, before the first change) restarts the schedule. The cycle in
   force is found again as ``base + n x cycle_time`` in the new time with the
-  restoring divider and the gate list restarts there. ``cycle.restart``
-  pulses in the clock after ``step_valid`` and ``RESTART_COUNT`` counts it.
-  If an armed change's adjusted base time is at or before the new time, the
-  change takes effect at once, so ``base_time`` and ``cycle_time`` already
-  hold their new values in the clock of the pulse, and ``change_armed``
-  falls in that clock. The packer then swaps its calendar bank without
-  waiting for its own swap time (packer chapter). During the restart ``gate_state`` and ``hold_request`` keep
-  their values and no frame starts. The restart takes about 70 clocks, and
-  longer when a change is being armed at the same time, because the two
-  share the divider.
+  restoring divider and the gate list restarts there. A new time before the
+  operating base time gives a negative ``n``, as in the packer's calendar
+  (packer chapter), and the list runs there with its gates, guard band and
+  holds. ``cycle.restart`` pulses in the clock after ``step_valid`` and
+  ``RESTART_COUNT`` counts it. If an armed change's adjusted base time is at
+  or before the new time, the change takes effect at once, so ``base_time``
+  and ``cycle_time`` already hold their new values in the clock of the
+  pulse, and ``change_armed`` falls in that clock. The packer then swaps its
+  calendar bank without waiting for its own swap time (packer chapter).
+  During the restart ``gate_state`` and ``hold_request`` keep their values
+  and no frame starts. The restart takes about 70 clocks, and longer when a
+  change is being armed at the same time, because the two share the
+  divider. Once it ends, ``hold_request`` shows the latest event due. Before
+  the first event of the restarted cycle, that is the last hold or release
+  event of the previous cycle of the same list.
 
 Statistics
 ----------
@@ -567,6 +572,11 @@ Limits
   time further ahead is cut once it comes within 1.07 s.
 - A backward step to more than 1 s before the operating base time is not
   supported.
+- The level that a restart starts ``hold_request`` from is found by the
+  class window walk, which reads the list once after the change is armed
+  (3 clocks per entry, and longer while the gate list or table reads take
+  the read port). A restart of a list whose walk has not yet ended keeps the level
+  from before the step until the first event of the restarted cycle.
 - A step that arrives while a change is being armed (75 clocks) can leave
   the adjusted base time closer than the margin.
 - Entries shorter than about 10 ns per entry on average cannot be walked in
@@ -616,6 +626,12 @@ runner does.
      - exact
      - exact on every clock checked
      - ``long_list``
+   * - ``gate_state`` and ``hold_request`` after restarts to before the base
+       time and into entry 0 of a later cycle
+     - exact
+     - exact on every clock checked
+     - ``restart_before_base``, ``restart_before_base_far``,
+       ``restart_divide``, ``restart_hold``
    * - Frames over the window limit dropped and counted, classes behind them
        sent
      - every such frame
