@@ -485,10 +485,12 @@ pause's length. The ``5 * 92`` term is the round-robin wait behind one
 largest frame of each of the other five channels. Without a pause this is
 501 clocks, or 1.50 us. A scheduled sink that does not take the head flit in
 the clock it is offered adds its delay, and so does back-pressure as above.
-The packer's latency bound uses this figure. The unit test
-``intake_latency`` hands over a largest frame on all six channels in one
-clock during a commit pause, with an allocation latency of 6 clocks, and
-checks every measured intake time against it.
+The unit test ``intake_latency`` hands over a largest frame on all six
+channels in one clock during a commit pause, with an allocation latency of 6
+clocks, and checks every measured intake time against this figure. The
+packer's intake allowance is built on it (Slot calendar and packer, Calendars
+and cycle counters), so that a frame handed over by a slot's container time
+less the packing lead is eligible for that slot.
 
 Verification
 ------------

@@ -5,8 +5,8 @@ The packer (``kgw_packer``) collects CAN records from CAN ingress, keeps them in
 one queue per stream and source channel, and at each slot of a stream builds
 one container frame and hands one copy of it to the Ethernet egress of every
 port in the stream's port mask. Each port has its own slot calendar and its own
-cycle counter, which runs the packing lead ahead of the port's gate list, so a
-container is built and queued at the egress before its gate opens.
+cycle counter, which runs ahead of the port's gate list, so a container is built
+and queued at the egress before its gate opens.
 
 Ports
 -----
@@ -119,14 +119,30 @@ whatever calendar the slot comes from, so a stream listed in both calendars is
 built twice per cycle.
 
 The counter of a port uses the port's ``cycle_time``, ``base_time`` and
-``packing_lead``. Cycle *n* starts at start(*n*) = ``base_time`` + *n* x
-``cycle_time``. Slot *i* of cycle *n* fires when ``linear_ns`` +
-``packing_lead`` reaches start(*n*) + offset(*i*), and the container time of the
-slot is start(*n*) + offset(*i*), in 64-bit linear nanoseconds. Slots fire in
-entry order. Every comparison in the counter uses the full 64 bits.
+``packing_lead``. It runs ahead of ``linear_ns`` by the firing lead, which is
+``packing_lead`` less the intake allowance of 1,521 ns, or 0 when
+``packing_lead`` is below 1,521 ns. Cycle *n* starts at start(*n*) =
+``base_time`` + *n* x ``cycle_time``. Slot *i* of cycle *n* fires when
+``linear_ns`` plus the firing lead reaches start(*n*) + offset(*i*), and the
+container time of the slot is start(*n*) + offset(*i*), in 64-bit linear
+nanoseconds. Slots fire in entry order. Every comparison in the counter uses
+the full 64 bits.
+
+The intake allowance is the longest time from the handover of a CAN frame's last
+beat to its record being eligible, without a commit pause or back-pressure. It
+is 507 clocks: the worst-case intake time of 501 clocks to the head flit (CAN
+ingress, Timing and throughput), two more flits of a three-cell record, 3 clocks
+through the fabric and the clock after the tail flit is accepted. With
+``packing_lead`` at or above the allowance, a frame whose last beat is handed
+over at or before a slot's container time less ``packing_lead`` is eligible for
+that slot. A stream with a slot in every cycle and room in its containers
+therefore takes each frame within one cycle plus ``packing_lead`` of its
+handover. A commit pause that holds the frame, a stall of the buffer manager
+during the intake and tail flits held off by another slot's snapshot or removals
+add their time and are not covered.
 
 When ``running`` rises, and on every ``restart`` pulse, the counter begins with
-the first cycle whose start is at or after ``linear_ns`` + ``packing_lead``. A
+the first cycle whose start is at or after ``linear_ns`` plus the firing lead. A
 base time in the past is rounded up this way by a 64-step restoring divider, so
 the first slot can fire up to 80 clocks after the restart. Slots of a cycle that
 was already under way are not fired. Assert ``restart`` no earlier than the
@@ -145,36 +161,35 @@ backward step of more than one cycle. Slots whose time had already passed
 before such a step come round again in the new time and fire as usual. A
 forward step passes over nothing, because every slot after it lies later.
 
-When ``change_armed`` is high, the counter swaps banks at
-``next_base_time``. Every slot of the old bank whose time is before
-``next_base_time`` fires, then, when ``linear_ns`` + ``packing_lead`` reaches
-``next_base_time``, the admin bank becomes the operating bank, the counter
-takes ``next_cycle_time`` and the new bank's cycle 0 starts at
-``next_base_time``. Old slots at or after ``next_base_time`` never fire. The
-swap happens once per arming, and the counter ignores ``change_armed`` from
-the swap until ``change_armed`` falls. The calendar swap therefore comes one
-lead before the gate list swap. If ``change_armed`` falls while ``running`` is
-high and the counter has not swapped yet, the timer has taken the change
-early, as it does on a forward step past the adjusted base time. The counter
-then keeps the change, with the ``next_base_time`` and ``next_cycle_time`` of
-that clock, as if ``change_armed`` were still high. It fires the old slots
-due before that base time and swaps there as described above. If a
-``restart`` comes in that clock or before the swap, as it does after a step
-longer than a cycle, the counter swaps banks with the restart instead, and
-the restart starts the new bank's cycles from ``base_time``. While ``change_armed`` is high, table writes
-to that port's calendar and writes to its admin length are refused with
-``resp_error``.
+When ``change_armed`` is high, the counter swaps banks at ``next_base_time``.
+Every slot of the old bank whose time is before ``next_base_time`` fires, then,
+when ``linear_ns`` plus the firing lead reaches ``next_base_time``, the admin
+bank becomes the operating bank, the counter takes ``next_cycle_time`` and the
+new bank's cycle 0 starts at ``next_base_time``. Old slots at or after
+``next_base_time`` never fire. The swap happens once per arming, and the counter
+ignores ``change_armed`` from the swap until ``change_armed`` falls. The
+calendar swap therefore comes the firing lead before the gate list swap. If
+``change_armed`` falls while ``running`` is high and the counter has not swapped
+yet, the timer has taken the change early, as it does on a forward step past the
+adjusted base time. The counter then keeps the change, with the
+``next_base_time`` and ``next_cycle_time`` of that clock, as if ``change_armed``
+were still high. It fires the old slots due before that base time and swaps
+there as described above. If a ``restart`` comes in that clock or before the
+swap, as it does after a step longer than a cycle, the counter swaps banks with
+the restart instead, and the restart starts the new bank's cycles from
+``base_time``. While ``change_armed`` is high, table writes to that port's
+calendar and writes to its admin length are refused with ``resp_error``.
 
 The first change after reset is armed while ``running`` is still low, because
 the timer raises ``running`` only when its gate list swaps. The counter runs on
-the armed change all the same. It waits until ``linear_ns`` + ``packing_lead``
+the armed change all the same. It waits until ``linear_ns`` plus the firing lead
 reaches ``next_base_time``, then swaps banks and starts the new bank's cycle 0
-at ``next_base_time`` as described above, so slots below the lead fire before
-``running`` rises. When ``running`` then rises together with the fall of
-``change_armed``, the counter carries on without a restart. A forward step
-past ``next_base_time`` can make the timer take the first change before the
-counter has swapped. The counter then keeps the change as described above,
-from the clock in which ``change_armed`` falls, and its cycle 0 starts at that
+at ``next_base_time`` as described above, so slots below the firing lead fire
+before ``running`` rises. When ``running`` then rises together with the fall of
+``change_armed``, the counter carries on without a restart. A forward step past
+``next_base_time`` can make the timer take the first change before the counter
+has swapped. The counter then keeps the change as described above, from the
+clock in which ``change_armed`` falls, and its cycle 0 starts at that
 ``next_base_time``.
 
 A fired slot waits in a four-entry queue per port. When the queue is full the
@@ -445,11 +460,11 @@ fabric, the buffer manager or FRER.
 
 A container is built about 380 clocks after its slot fires plus the selection
 and header overhead, and each copy then takes one clock per cell (up to 48) to
-send. The programmed packing lead must cover two builds that fire together,
-the fabric transfer and the egress prefetch, so set ``packing_lead`` to at least
-3.5 us. Stalls of the fabric or the buffer manager, a commit pause and more than
-two slots firing within one build time add to this and must be covered by the
-lead as well.
+send. The firing lead must be at least 3.5 us, to cover two builds that fire
+together, the fabric transfer and the egress prefetch, so set ``packing_lead``
+to at least 5,021 ns (3.5 us plus the intake allowance). Stalls of the fabric or
+the buffer manager, a commit pause and more than two slots firing within one
+build time add to this and must be covered by the lead as well.
 
 The slot count of a cycle is also bounded by wire time. The sum over a cycle's
 slots of each container's largest wire time (its frame with preamble, FCS and
@@ -506,10 +521,12 @@ current container.
 The unit testbench (``dv/unit/packer``) checks every container against a model
 of the queues, the calendar counters and the selection written from this
 document. Its tests cover enqueues in every clock around a slot's snapshot and
-removals, slots at offset 0 and below the lead (fire time and container time),
+removals, slots at offset 0 and below the firing lead (fire time and container time),
+records that reach the packer after a slot's container time less the lead,
+inside and after the intake allowance (``intake_allowance``),
 a stream on both ports, full-container build time with both ports firing
 together, a calendar swap inside a cycle, the first change after reset with
-its slots below the lead firing before ``running`` rises, aging and expiry,
+its slots below the firing lead firing before ``running`` rises, aging and expiry,
 deficit carry-over, records that do not fit, empty containers, a restart after
 forward and backward steps, a backward step of 1.5 cycles after a slot was
 built a lead early (``restart_back_cycle``, that slot not built again and the

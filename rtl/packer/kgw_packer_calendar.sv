@@ -72,6 +72,7 @@ module kgw_packer_calendar
   logic                change_seen;
   logic [HALF_W-1:0]   linear_held_up;
   logic [HALF_W:0]     shifted_low;
+  time_t               firing_lead;
   time_t               lead_held;
   logic [LINEAR_W-1:0] shifted_time;
   logic [LINEAR_W-1:0] snapshot_time;
@@ -139,7 +140,7 @@ module kgw_packer_calendar
   logic fifo_in_ready;
   slot_fire_t fifo_in_data;
 
-  // Shift time by the packing lead, from registered inputs
+  // Shift time by the lead less the intake allowance, from registered inputs
   // The upper half plus one is registered with the time, so the sum is one 32-bit carry chain
   // and a select.
   assign shifted_low = {1'b0, linear_held[HALF_W-1:0]} + (HALF_W + 1)'(lead_held);
@@ -159,25 +160,31 @@ module kgw_packer_calendar
     end
   end
 
+  // Take the intake allowance off the lead
+  // A lead below the allowance gives 0, so that the shifted time never falls behind linear_ns.
+  always_ff @(posedge clk) begin
+    firing_lead <= (packing_lead > INTAKE_ALLOWANCE) ? packing_lead - INTAKE_ALLOWANCE : '0;
+  end
+
   // Register the time, the lead and the shifted time
   // The time before a step is the later of the last two held times.
   always_ff @(posedge clk) begin
     linear_before <= linear_held;
     linear_held <= linear_ns;
     linear_held_up <= linear_ns[LINEAR_W-1:HALF_W] + 1'b1;
-    lead_held <= packing_lead;
+    lead_held <= firing_lead;
     shifted_time <= {shifted_low[HALF_W] ? linear_held_up : linear_held[LINEAR_W-1:HALF_W],
                      shifted_low[HALF_W-1:0]};
   end
 
   // Compare the next shifted time with the cycle start a clock ahead
   // linear_held + lead >= cycle_start is tested as linear_held >= cycle_start - lead, with the
-  // low half of the difference registered from packing_lead, which lead_held follows a clock
+  // low half of the difference registered from firing_lead, which lead_held follows a clock
   // later. The flag is exact when cycle_start has held for the two clocks before its use, as it
   // has in CAL_NEXT_CYCLE, which is entered only through CAL_FETCH and CAL_ADVANCE. It differs
-  // from the 64-bit compare only if linear_ns + packing_lead passes 2^64.
+  // from the 64-bit compare only if linear_ns + firing_lead passes 2^64.
   always_ff @(posedge clk) begin
-    start_less_lead <= {1'b0, cycle_start[HALF_W-1:0]} - {1'b0, packing_lead};
+    start_less_lead <= {1'b0, cycle_start[HALF_W-1:0]} - {1'b0, firing_lead};
     if (start_less_lead[HALF_W]) begin
       start_reached <= (linear_held[LINEAR_W-1:HALF_W] >= cycle_start[LINEAR_W-1:HALF_W])
                        || ((linear_held_up == cycle_start[LINEAR_W-1:HALF_W])
@@ -219,8 +226,9 @@ module kgw_packer_calendar
                     && !at_or_after(replay_floor, due_time);
 
   // Count while the timer runs or a change is armed
-  // The timer raises running only at its gate list swap, a lead after the calendar swap, so the
-  // first change after reset is counted while running is still low.
+  // The timer raises running only at its gate list swap, which comes the lead less the intake
+  // allowance after the calendar swap, so the first change after reset is counted while running
+  // is still low.
   assign counting = operational && (running ? (cycle_time != '0) : change_armed);
 
   assign admin_length = bank_length[!operating_bank];

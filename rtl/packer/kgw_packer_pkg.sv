@@ -13,6 +13,12 @@ package kgw_packer_pkg;
   localparam int unsigned CAL_LENGTH_W = 10;
   localparam int unsigned CAL_ENTRY_W = TIME_W + STREAM_W;
 
+  // Intake allowance in ns
+  // Slots fire this much later than the packing lead alone gives, so that a CAN frame handed over
+  // up to the lead before its slot is eligible. It is 507 clocks, the worst-case intake of 501
+  // clocks to the head flit, two more flits, 3 clocks of fabric and the clock after the tail.
+  localparam int unsigned INTAKE_ALLOWANCE = 1_521;
+
   // Selection
   localparam int unsigned AGE_W = 28;
   localparam int unsigned QUANTUM_W = 11;

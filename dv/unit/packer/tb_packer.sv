@@ -6,6 +6,7 @@ module tb;
   localparam int unsigned CLOCK_NS = 3;
   localparam int unsigned MAX_CELLS_PER_FRAME = 48;
   localparam longint WATCHDOG_CLOCKS = 3_000_000;
+  localparam int unsigned INTAKE_ALLOWANCE_NS = 1_521;
 
   // Stream table fields
   typedef struct {
@@ -649,7 +650,8 @@ module tb;
   endfunction
 
   // Calendar model
-  // Slot i of cycle n fires when time plus lead reaches start(n) + offset(i).
+  // Slot i of cycle n fires when time plus the firing lead reaches start(n) + offset(i). The
+  // firing lead is the packing lead less the intake allowance, and never below 0.
 
   bit          model_running [NUM_PORTS];
   longint      model_start [NUM_PORTS];
@@ -669,6 +671,11 @@ module tb;
   longint      fire_log_edge [$];
   int          fire_log_stream [$];
   longint      fire_log_due [$];
+
+  // Take the allowance off the lead, down to 0
+  function automatic longint firing_lead(int port);
+    return (timer_lead[port] > INTAKE_ALLOWANCE_NS) ? timer_lead[port] - INTAKE_ALLOWANCE_NS : 0;
+  endfunction
 
   function automatic void model_start_port(int port, longint now_shifted);
     longint base;
@@ -697,7 +704,7 @@ module tb;
       for (int port = 0; port < NUM_PORTS; port++) begin
         longint shifted;
         int guard;
-        shifted = linear + timer_lead[port];
+        shifted = linear + firing_lead(port);
         // Swap with a restart to a change that the timer took before the counter swapped, or
         // keep it pending until the counter reaches the base time
         if (model_armed_before[port] && !timer_armed[port] && !model_swapped[port] && timer_running[port]) begin
@@ -714,7 +721,7 @@ module tb;
           model_swapped[port] = 0;
         end
 
-        // Swap to the first change a lead before the timer runs
+        // Swap to the first change the firing lead before the timer runs
         // A forward step can make the timer take the first change before the counter swaps. The
         // counter then keeps it pending and swaps at the same base time.
         if (!model_running[port] && !model_swapped[port]
@@ -1253,7 +1260,7 @@ module tb;
     timer_restart[port] = 1'b0;
     @(negedge clk);
     timer_running[port] = 1'b1;
-    model_start_port(port, linear + lead);
+    model_start_port(port, linear + firing_lead(port));
   endtask
 
   // Idle the timer model as it comes out of reset

@@ -71,7 +71,7 @@
     program_port(0, 20_000, base, 3_000, '{5_000}, '{1});
     for (int round = 0; round < 10; round++) begin
       longint fire_ns;
-      fire_ns = base + round * 20_000 + 5_000 - 3_000;
+      fire_ns = base + round * 20_000 + 5_000 - firing_lead(0);
       wait_until(fire_ns - 3 * (40 + 7 * round));
       for (int index = 0; index < 110; index++) begin
         send_record(1, (index / 16) % 2, 0, 0);
@@ -82,7 +82,7 @@
     finish_test();
   endtask
 
-  // Slots at offset zero and below the lead fire a lead early with the right time
+  // Slots at offset zero and below the firing lead fire early with the right time
   task automatic test_slot_timing();
     longint base;
     common_setup();
@@ -92,7 +92,9 @@
     base = linear + 80_000;
     max_fire_latency = 16;
     check_deadline = 1;
-    program_port(0, 50_000, base, 4_000, '{0, 1_500, 3_999, 20_000}, '{10, 11, 12, 13});
+    // Keep the firing lead at 4 us, so that the slot at 3,999 ns is the last one below it
+    program_port(0, 50_000, base, 4_000 + INTAKE_ALLOWANCE_NS, '{0, 1_500, 3_999, 20_000},
+                 '{10, 11, 12, 13});
     for (int round = 0; round < 4; round++) begin
       for (int stream = 10; stream < 14; stream++) begin
         send_record(stream, stream % NUM_CAN, random_dlc(), 1);
@@ -152,8 +154,9 @@
     read_latency = 2;
     base = linear + 150_000;
     check_deadline = 1;
-    program_port(0, 125_000, base, 3_500, '{30_000, 80_000}, '{20, 22});
-    program_port(1, 125_000, base, 3_500, '{30_000, 80_000}, '{21, 23});
+    // Program the least lead the packer chapter allows
+    program_port(0, 125_000, base, 3_500 + INTAKE_ALLOWANCE_NS, '{30_000, 80_000}, '{20, 22});
+    program_port(1, 125_000, base, 3_500 + INTAKE_ALLOWANCE_NS, '{30_000, 80_000}, '{21, 23});
     for (int round = 0; round < 3; round++) begin
       for (int index = 0; index < 130; index++) begin
         send_record(20, index % NUM_CAN, 0, 0);
@@ -179,7 +182,7 @@
     end
     finish_test();
     if (worst_single * CLOCK_NS > 3_500) begin
-      fail($sformatf("two full builds took %0d clocks, longer than the 3.5 us lead", worst_single));
+      fail($sformatf("two full builds took %0d clocks, longer than the 3.5 us firing lead", worst_single));
     end
   endtask
 
@@ -200,7 +203,7 @@
     program_port(0, 25_000, base, 6_000, '{0, 2_000, 12_000}, '{24, 25, 24});
 
     // Check the armed state before the swap
-    wait_until(base - 6_000 - 600);
+    wait_until(base - firing_lead(0) - 600);
     csr_read('h011, rdata);
     if (rdata != 0) begin
       fail($sformatf("operating length %0d before the first swap, expected 0", rdata));
@@ -236,7 +239,7 @@
       send_record(25, (round + 1) % NUM_CAN, random_dlc(), 1);
       run_clocks(6_000);
     end
-    wait_until(base + 4 * 25_000 - 6_000 - 1_000);
+    wait_until(base + 4 * 25_000 - firing_lead(0) - 1_000);
     finish_test();
     if (stat_count[STAT_SET_STREAM][24][STAT_CONTAINERS] != 8) begin
       fail($sformatf("stream 24 built %0d containers in four cycles, expected 8",
@@ -373,7 +376,7 @@
     for (int index = 0; index < 40; index++) begin
       send_record(50, index % NUM_CAN, random_dlc(), 1);
     end
-    wait_until(base + 20_000 + 3_000 - 5_000 + 300);
+    wait_until(base + 20_000 + 3_000 - firing_lead(0) + 300);
     $display("reset at edge %0d", edge_count);
 
     apply_reset();
@@ -432,7 +435,7 @@
     step_pending = 102_000;
     @(negedge clk);
     timer_restart[0] = 1'b1;
-    model_start_port(0, linear + timer_lead[0]);
+    model_start_port(0, linear + firing_lead(0));
     @(negedge clk);
     timer_restart[0] = 1'b0;
     for (int round = 0; round < 4; round++) begin
@@ -446,7 +449,7 @@
     step_pending = -75_000;
     @(negedge clk);
     timer_restart[0] = 1'b1;
-    model_start_port(0, linear + timer_lead[0]);
+    model_start_port(0, linear + firing_lead(0));
     @(negedge clk);
     timer_restart[0] = 1'b0;
     for (int round = 0; round < 4; round++) begin
@@ -479,7 +482,7 @@
     step_pending = -45_000;
     @(negedge clk);
     timer_restart[0] = 1'b1;
-    model_start_port(0, linear + timer_lead[0]);
+    model_start_port(0, linear + firing_lead(0));
     @(negedge clk);
     timer_restart[0] = 1'b0;
     for (int round = 0; round < 6; round++) begin
@@ -520,7 +523,7 @@
     timer_base[0] = next_base;
     timer_cycle[0] = 30_000;
     timer_restart[0] = 1'b1;
-    model_start_port(0, linear + timer_lead[0]);
+    model_start_port(0, linear + firing_lead(0));
     @(negedge clk);
     timer_restart[0] = 1'b0;
     old_containers = stat_count[STAT_SET_STREAM][64][STAT_CONTAINERS] + stat_count[STAT_SET_STREAM][65][STAT_CONTAINERS];
@@ -621,7 +624,7 @@
       max_fire_latency = 16;
 
       // Step from 2 us before the calendar's swap time to 3 us past the base time
-      wait_until(base - lead - 2_000);
+      wait_until(base - firing_lead(0) - 2_000);
       $display("first_change_step: change_armed falls %0d clocks after the step shows, base %0d",
                delay - 1, base);
       copies_before = copies_received;
@@ -647,7 +650,7 @@
       foreach (streams[index]) begin
         send_record(streams[index], index, 15, 1);
       end
-      wait_until(base + 3 * cycle_ns - lead - 2_000);
+      wait_until(base + 3 * cycle_ns - firing_lead(0) - 2_000);
       csr_read('h000, rdata);
       if (rdata[1] !== 1'b1 || rdata[3] !== 1'b1) begin
         fail($sformatf("status 0x%0h after the step, expected counter A running on bank 1", rdata));
@@ -764,7 +767,7 @@
     program_port(0, 10_000, base, 3_000, '{2_000}, '{70});
     for (int round = 0; round < 6; round++) begin
       send_record(70, round % NUM_CAN, random_dlc(), 1);
-      wait_until(base + round * 10_000 + 2_000 - 3_000 - 30);
+      wait_until(base + round * 10_000 + 2_000 - firing_lead(0) - 30);
       tables.pause_request <= 1'b1;
       request_edge = edge_count;
       while (!tables.paused) begin
@@ -901,8 +904,52 @@
     finish_test();
   endtask
 
+  // Records that reach the packer after the slot's time less the lead go in that slot inside the
+  // intake allowance and in the next cycle's after it
+  task automatic test_intake_allowance();
+    longint base;
+    longint due;
+    longint nominal;
+    int unsigned lead = 10_000;
+    int unsigned cycle_ns = 50_000;
+    common_setup();
+    default_stream(90, 1);
+    base = linear + 60_000;
+    program_port(0, cycle_ns, base, lead, '{20_000}, '{90});
+    due = base + cycle_ns + 20_000;
+    nominal = due - lead;
+
+    // Send two records inside the allowance and one after it
+    wait_until(nominal + 10 * CLOCK_NS);
+    $display("record on channel 0 at nominal time + %0d ns", linear - nominal);
+    send_record(90, 0, 0, 0);
+    wait_until(nominal + INTAKE_ALLOWANCE_NS - 7 * CLOCK_NS);
+    $display("record on channel 1 at nominal time + %0d ns", linear - nominal);
+    send_record(90, 1, 0, 0);
+    wait_until(nominal + INTAKE_ALLOWANCE_NS + 20 * CLOCK_NS);
+    $display("record on channel 2 at nominal time + %0d ns", linear - nominal);
+    send_record(90, 2, 0, 0);
+
+    // Check the first two went in the slot and the third waits for the next cycle
+    wait_until(nominal + INTAKE_ALLOWANCE_NS + 300);
+    $display("after the slot at %0d: queued %0d %0d %0d", due, queues[90][0].size(),
+             queues[90][1].size(), queues[90][2].size());
+    if (queues[90][0].size() != 0 || queues[90][1].size() != 0) begin
+      fail("record inside the intake allowance missed its slot");
+    end
+    if (queues[90][2].size() != 1) begin
+      fail("record after the intake allowance taken by the slot");
+    end
+    wait_until(nominal + cycle_ns + INTAKE_ALLOWANCE_NS + 300);
+    $display("after the slot at %0d: queued %0d", due + cycle_ns, queues[90][2].size());
+    if (queues[90][2].size() != 0) begin
+      fail("record after the intake allowance missed the next cycle");
+    end
+    finish_test();
+  endtask
+
   function automatic bit known_test(string name);
-    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "first_change" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random" || name == "restart_back_cycle" || name == "forward_armed" || name == "forward_armed_short" || name == "first_change_step";
+    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "first_change" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random" || name == "restart_back_cycle" || name == "forward_armed" || name == "forward_armed_short" || name == "first_change_step" || name == "intake_allowance";
   endfunction
 
   // Each test runs in its own process
@@ -1070,6 +1117,14 @@
     wait (test_running);
     if (test_name == "first_change_step") begin
       test_first_change_step();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "intake_allowance") begin
+      test_intake_allowance();
       test_running = 0;
     end
   end
