@@ -7,7 +7,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Port budget
 # The logic outside the block takes at most 40 % of the period on every port,
 # so the block keeps 60 % for its own input and output paths. The minimum of
-# 50 ps stands for the shortest outside path, for the hold check in layout.
+# 50 ps stands for the shortest outside path. Synthesis times no hold, and
+# layout times it with the unit constraints, which give this minimum to every
+# unit port wired to a port of the block.
 set outside_max [expr {0.4 * $clock_period}]
 set outside_min 50.0
 
@@ -28,8 +30,8 @@ set_load 3.0 $data_outputs
 
 # Reset before placement
 # The synchronous reset reaches every register and the CAN receive ready outputs, and it has
-# no buffer tree until layout, so synthesis times the data paths only. Layout reads these
-# constraints without pre_placement_timing and times the reset like any other input.
+# no buffer tree until layout, so synthesis times the data paths only. Layout times the
+# reset with the unit constraints, like any other block input.
 if {[info exists pre_placement_timing] && $pre_placement_timing} {
   set_false_path -from [get_ports rst_n]
 }

@@ -5,7 +5,11 @@ load_design 4_1_cts.odb 4_cts.sdc
 estimate_parasitics -placement
 
 set report_path [file join $::env(REPORTS_DIR) 4_clock_tree.rpt]
-set first_input [lindex [delete_from_list [all_inputs] [get_ports clk]] 0]
+
+# Take the first data input after rst_n
+# rst_n is wired to a block port in every unit and counts from the ideal edge,
+# while the input after it is driven inside the block.
+set first_input [lindex [delete_from_list [all_inputs] [get_ports {clk rst_n}]] 0]
 
 # Write the insertion delay of every sink, then the hold path of one input
 # with the clock at the reference flip-flop, at each corner

@@ -6,8 +6,10 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port budget
 # The logic outside a unit takes at most 40 % of the period on every port, as at
-# the ports of the block.
+# the ports of the block. The shortest path outside the block is 50 ps, as in the
+# block's constraints.
 set outside_max [expr {0.4 * $clock_period}]
+set outside_min 50.0
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set data_outputs [all_outputs]
@@ -16,9 +18,67 @@ set data_outputs [all_outputs]
 set_input_delay -clock clk -max $outside_max $data_inputs
 set_output_delay -clock clk -max $outside_max $data_outputs
 
+# Unit ports wired to block ports
+# Each unit's ports that kgw_top connects straight to its own ports, by the
+# unit's top, as port patterns. rst_n reaches every unit. A port that passes
+# through a register or a gate of the top is not listed.
+set block_ports {
+  kgw_buf_mgr      {rst_n}
+  kgw_can_egress   {rst_n can_tx_*}
+  kgw_can_ingress  {rst_n can_rx_*}
+  kgw_cell_fabric  {rst_n}
+  kgw_egress_sched {rst_n tx_express_* tx_preempt_* hold_request}
+  kgw_eth_ingress  {rst_n rx_express_* rx_preempt_*}
+  kgw_frer         {rst_n}
+  kgw_host_port    {rst_n host_in_* host_out_*}
+  kgw_packer       {rst_n}
+  kgw_regs         {rst_n apb_* irq}
+  kgw_stats        {rst_n}
+  kgw_time_base    {rst_n time_ns* pulse_out}
+  kgw_unpacker     {rst_n}
+}
+
+# Look up the unit
+# The layout's timer gives the design's name, and synthesis gives an object
+# whose name get_name returns.
+set unit_top [current_design]
+if {![dict exists $block_ports $unit_top]} {
+  set unit_top [get_name $unit_top]
+}
+if {![dict exists $block_ports $unit_top]} {
+  error "constraints: $unit_top has no list of block ports"
+}
+
+# Split the block ports by direction
+set block_inputs {}
+set block_outputs {}
+foreach pattern [dict get $block_ports $unit_top] {
+  set matched [get_ports -quiet $pattern]
+  if {[llength $matched] == 0} {
+    error "constraints: no port of $unit_top matches $pattern"
+  }
+  set block_inputs [concat $block_inputs [delete_from_list $matched [all_outputs]]]
+  set block_outputs [concat $block_outputs [delete_from_list $matched [all_inputs]]]
+}
+set tree_inputs [delete_from_list $data_inputs $block_inputs]
+set tree_outputs [delete_from_list $data_outputs $block_outputs]
+puts "constraints: $unit_top has [llength $block_inputs] input and\
+  [llength $block_outputs] output bits wired to block ports"
+
+# Hold budget of a block port
+# A unit port wired to a block port sees the outside of the block, so it takes
+# the block's minimum delays from the ideal edge at both corners, and the
+# registers behind it keep the whole insertion delay of the tree against them.
+if {[llength $block_inputs] > 0} {
+  set_input_delay -clock clk -min $outside_min $block_inputs
+}
+if {[llength $block_outputs] > 0} {
+  set_output_delay -clock clk -min $outside_min $block_outputs
+}
+
 # Hold budget of a register on the same clock tree
-# Inside kgw_top every unit port is driven or captured by a register on the
-# same clock tree as the unit's own registers. The minimum delays therefore
+# Every other unit port is driven or captured inside kgw_top by a register on
+# the same clock tree as the unit's own registers. Its minimum delays therefore
 # count from the clock at one of the unit's own flip-flops, which is the ideal
 # edge before the clock tree and the tree's insertion delay at each corner
 # after it. An input arrives one clock to Q after that clock and an output must
@@ -32,11 +92,11 @@ if {!([info exists pre_placement_timing] && $pre_placement_timing)} {
     [all_registers -edge_triggered -clock_pins]] 0]
 }
 if {[llength $tree_register] > 0} {
-  set_input_delay -clock clk -min $tree_clock_to_q -reference_pin $tree_register $data_inputs
-  set_output_delay -clock clk -min [expr {-$tree_hold}] -reference_pin $tree_register $data_outputs
+  set_input_delay -clock clk -min $tree_clock_to_q -reference_pin $tree_register $tree_inputs
+  set_output_delay -clock clk -min [expr {-$tree_hold}] -reference_pin $tree_register $tree_outputs
 } else {
-  set_input_delay -clock clk -min $tree_clock_to_q $data_inputs
-  set_output_delay -clock clk -min [expr {-$tree_hold}] $data_outputs
+  set_input_delay -clock clk -min $tree_clock_to_q $tree_inputs
+  set_output_delay -clock clk -min [expr {-$tree_hold}] $tree_outputs
 }
 
 # Inputs driven by registers of the top
