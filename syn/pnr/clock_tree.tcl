@@ -6,10 +6,22 @@ estimate_parasitics -placement
 
 set report_path [file join $::env(REPORTS_DIR) 4_clock_tree.rpt]
 
-# Take the first data input after rst_n
-# rst_n is wired to a block port in every unit and counts from the ideal edge,
-# while the input after it is driven inside the block.
-set first_input [lindex [delete_from_list [all_inputs] [get_ports {clk rst_n}]] 0]
+# Take the first interface input that has a hold path
+# Every interface port of a unit is driven inside the block and counts from the
+# reference flip-flop, while a plain port can be wired to a block port.
+set first_input {}
+foreach input [delete_from_list [all_inputs] [get_ports clk]] {
+  if {[string first . [get_full_name $input]] < 0} {
+    continue
+  }
+  if {[llength [find_timing_paths -path_delay min -from $input]] > 0} {
+    set first_input $input
+    break
+  }
+}
+if {[llength $first_input] == 0} {
+  error "clock tree: no interface input has a hold path"
+}
 
 # Write the insertion delay of every sink, then the hold path of one input
 # with the clock at the reference flip-flop, at each corner
