@@ -20,8 +20,10 @@ set_output_delay -clock clk -max $outside_max $data_outputs
 
 # Unit ports wired to block ports
 # Each unit's ports that kgw_top connects straight to its own ports, by the
-# unit's top, as port patterns. rst_n reaches every unit. A port that passes
-# through a register or a gate of the top is not listed.
+# unit's top, as port patterns. rst_n reaches every unit. A port behind a
+# register of the top is not listed. The registers unit's timestamp report
+# source (irq_sources bit 13) is, because a gate of the top forms it from
+# host_out_tready.
 set block_ports {
   kgw_buf_mgr      {rst_n}
   kgw_can_egress   {rst_n can_tx_*}
@@ -32,7 +34,7 @@ set block_ports {
   kgw_frer         {rst_n}
   kgw_host_port    {rst_n host_in_* host_out_*}
   kgw_packer       {rst_n}
-  kgw_regs         {rst_n apb_* irq}
+  kgw_regs         {rst_n apb_* irq {irq_sources[13]}}
   kgw_stats        {rst_n}
   kgw_time_base    {rst_n time_ns* pulse_out}
   kgw_unpacker     {rst_n}
