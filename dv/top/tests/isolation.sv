@@ -48,8 +48,8 @@ task automatic test_isolation();
   sb.check_slots_until(base + (cycles + 2) * cycle);
   check_nothing_left(conforming, cycle + lead + sb.intake_max_ns);
 
-  // Latency bound: one cycle plus the programmed lead plus the stated worst-case intake time
-  bound = cycle + lead + 1503;
+  // Latency bound: one cycle plus the programmed lead
+  bound = cycle + lead;
   foreach (conforming[i]) begin
     longint dropped = 0;
     $display("isolation: stream %0d worst latency %0d ns, bound %0d ns", conforming[i],
