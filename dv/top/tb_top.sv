@@ -920,6 +920,7 @@ module tb;
   `include "tests/packing.sv"
   `include "tests/shared_window.sv"
   `include "tests/isolation.sv"
+  `include "tests/latency_bound.sv"
   `include "tests/reset_traffic.sv"
   `include "tests/gate_swap.sv"
   `include "tests/sched_checks.sv"
@@ -1074,6 +1075,7 @@ module tb;
   `KGW_TEST(packing)
   `KGW_TEST(shared_window)
   `KGW_TEST(isolation)
+  `KGW_TEST(latency_bound)
   `KGW_TEST(reset_traffic)
   `KGW_TEST(gate_swap)
   `KGW_TEST(hold_advance)
