@@ -920,6 +920,7 @@ module tb;
   `include "tests/packing.sv"
   `include "tests/shared_window.sv"
   `include "tests/isolation.sv"
+  `include "tests/latency_bound.sv"
   `include "tests/reset_traffic.sv"
   `include "tests/gate_swap.sv"
   `include "tests/sched_checks.sv"
@@ -960,6 +961,9 @@ module tb;
   `include "tests/can_same_id_mix.sv"
   `include "tests/can_backlog_abort.sv"
   `include "tests/can_backlog_limit_max.sv"
+  `include "tests/can_early_behind_large.sv"
+  `include "tests/can_eight_lists.sv"
+  `include "tests/can_ninth_launch.sv"
   `include "host_env.sv"
   `include "tests/host_bulk.sv"
   `include "tests/packing_bulk.sv"
@@ -1074,6 +1078,7 @@ module tb;
   `KGW_TEST(packing)
   `KGW_TEST(shared_window)
   `KGW_TEST(isolation)
+  `KGW_TEST(latency_bound)
   `KGW_TEST(reset_traffic)
   `KGW_TEST(gate_swap)
   `KGW_TEST(hold_advance)
@@ -1114,6 +1119,9 @@ module tb;
   `KGW_TEST(can_same_id_mix)
   `KGW_TEST(can_backlog_abort)
   `KGW_TEST(can_backlog_limit_max)
+  `KGW_TEST(can_early_behind_large)
+  `KGW_TEST(can_eight_lists)
+  `KGW_TEST(can_ninth_launch)
   `KGW_TEST(rx_reset)
   `KGW_TEST(host_bulk)
   `KGW_TEST(packing_bulk)
