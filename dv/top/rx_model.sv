@@ -1317,10 +1317,12 @@ package kgw_rx_pkg;
 
     function void channel_edge(int c, rx_can_pins_t pin, longint now_ns);
       rx_tx_entry sitting = current[c];
+      bit status_taken = 1'b0;
 
       // Status
       if (pin.status_valid) begin
         if (sitting != null && state[c] == HANDOVER_WAITING && pin.status_tag == next_tag[c] - 4'd1) begin
+          status_taken = 1'b1;
           if (pin.status_done) begin
             counters.add(SET_CHANNEL, c, STAT_FRAMES_OUT);
             remove_entry(c, sitting);
@@ -1360,6 +1362,13 @@ package kgw_rx_pkg;
           error($sformatf("channel %0d has %s eligible below %s in the controller for %0d clocks without abort_request",
                           c, lower.describe(), sitting.describe(), clock - lower_since[c]));
           abort_missed[c] = 1'b1;
+        end
+      end else if (status_taken) begin
+        // The frame sits until its status is taken, so a lower ID queued in the clock before may raise the
+        // request in the status clock itself
+        rx_tx_entry maybe = first_eligible(c, 1'b0, sitting);
+        if (pin.abort_request && !abort_previous[c] && !(maybe != null && maybe.key < sitting.key)) begin
+          error($sformatf("channel %0d raises abort_request for %s with no lower ID eligible", c, sitting.describe()));
         end
       end else if (pin.abort_request && (!abort_previous[c] || clock > idle_since[c] + 2)) begin
         error($sformatf("channel %0d drives abort_request with no frame in the controller", c));
