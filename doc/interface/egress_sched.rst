@@ -381,6 +381,14 @@ quantum added. A class whose queue is empty has its deficit set to zero.
 Lengths and quanta count the frame bytes without FCS. A new ``quantum`` is
 added from the second clock after its write takes effect.
 
+A head frame's length and container time are known only once it has been
+read ahead, which takes 12 clocks after the class's previous frame starts
+when the buffer manager takes every read at once and answers it in the third
+clock. Until then, a class that holds a frame and whose gate is open keeps
+its place as if its head frame may start. The classes after it in the order
+above wait for it on its engine, and no quantum is added there, until the
+frame has been read and the rules above decide.
+
 A head frame whose length is above its class's current ``max_length`` is
 dropped at the head, whatever its gate, with one ``DROP_OVERSIZE`` event.
 This catches frames queued before a commit lowered the limit and frames
@@ -622,6 +630,18 @@ runner does.
      - every such frame
      - every such frame
      - ``window_boundary``
+   * - Order of frames queued behind a stalled preemptable interface, then
+       sent with ``tready`` high in every clock, against the model's strict
+       priority and deficit round robin
+     - exact
+     - exact
+     - ``staging_strict``, ``staging_drr``, ``staging_drr_random``
+   * - Clocks between the starts of back-to-back frames of one class of 20,
+       64 and 200 bytes (5, 16 and 50 words), ``tready`` high in every clock
+     - none stated
+     - 12, 17 and 51 (53 at most for a shared class, whose refill takes 2
+       clocks)
+     - ``staging_rate``
 
 The model also checks, for every frame, its bytes, its class order, its
 engine, its gate, its guard band and its container time, and that no class

@@ -64,13 +64,25 @@ module kgw_egress_sched_select
   logic [1:0][NUM_TC-1:0] strict_candidates;
   logic [1:0][NUM_TC-1:0] shared_candidates;
   logic [1:0][NUM_TC-1:0] shared_ready;
-  logic [1:0][NUM_TC-1:0] unused_shared_grant;
   logic [2:0] unused_event_count;
   logic [1:0][TC_W-1:0] shared_index;
   logic [1:0] strict_found;
+  logic [1:0] shared_found;
   logic [1:0][TC_W-1:0] strict_index;
   logic [1:0] engine_busy;
   logic [1:0] advance_shared;
+  logic [1:0][TC_W-1:0] turn;
+
+  logic [NUM_TC-1:0] staging;
+  logic [1:0][NUM_TC-1:0] staging_engine;
+  logic [1:0][NUM_TC-1:0] strict_staging;
+  logic [1:0][NUM_TC-1:0] shared_staging;
+  logic [1:0][NUM_TC-1:0] staging_above;
+  logic [1:0][NUM_TC-1:0] staging_ahead;
+  logic [1:0] strict_waiting;
+  logic [1:0] strict_go;
+  logic [1:0] shared_go;
+  logic [1:0] refill_due;
 
   logic [NUM_TC-1:0] drop_candidates;
   logic [TC_W-1:0] drop_index;
@@ -84,6 +96,11 @@ module kgw_egress_sched_select
   logic replenish;
   logic [NUM_TC-1:0] replenish_mask;
   logic shared_pick;
+  logic pick_drop;
+  logic pick_express;
+  logic pick_preempt;
+  logic pick_shared;
+  logic may_start;
 
   // Registered checks, refreshed every clock
   always_ff @(posedge clk) begin
@@ -110,17 +127,23 @@ module kgw_egress_sched_select
       oversize[tc] = staged_desc[tc].length > tc_config[tc].max_length || window_over[tc];
       strict_mask[tc] = tc_config[tc].strict;
       express_mask[tc] = tc_config[tc].express;
-      eligible[tc] = operational && fresh[tc] && !oversize[tc] && gate_state[tc] && settled && due[tc] && band_ok[tc];
+      eligible[tc] = fresh[tc] && !oversize[tc] && gate_state[tc] && due[tc] && band_ok[tc];
+      staging[tc] = !queue_empty[tc] && !fresh[tc] && gate_state[tc];
     end
     candidates[1] = eligible & express_mask;
     candidates[0] = eligible & ~express_mask;
+    staging_engine[1] = staging & express_mask;
+    staging_engine[0] = staging & ~express_mask;
     for (int engine = 0; engine < 2; engine++) begin
       if (engine_busy[engine]) begin
         candidates[engine] = '0;
+        staging_engine[engine] = '0;
       end
       strict_candidates[engine] = candidates[engine] & strict_mask;
       shared_candidates[engine] = candidates[engine] & ~strict_mask;
       shared_ready[engine] = deficit_hold ? '0 : shared_candidates[engine] & deficit_ok;
+      strict_staging[engine] = staging_engine[engine] & strict_mask;
+      shared_staging[engine] = staging_engine[engine] & ~strict_mask;
       strict_found[engine] = 1'b0;
       strict_index[engine] = '0;
       for (int tc = 0; tc < NUM_TC; tc++) begin
@@ -141,79 +164,138 @@ module kgw_egress_sched_select
     end
   end
 
-  // Deficit round robin among the shared classes of each engine
-  for (genvar engine = 0; engine < 2; engine++) begin : g_shared
-    kgw_rr_arb #(
-      .N(NUM_TC)
-    ) u_shared_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(shared_ready[engine]),
-      .advance(advance_shared[engine]),
-      .grant(unused_shared_grant[engine]),
-      .grant_index(shared_index[engine])
-    );
+  // Find the staging classes ranked ahead of each class. A class whose next head is still being
+  // read keeps its place, and the classes after it wait rather than pass it over.
+  always_comb begin
+    for (int engine = 0; engine < 2; engine++) begin
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        staging_above[engine][tc] = 1'b0;
+        staging_ahead[engine][tc] = 1'b0;
+        for (int other = 0; other < NUM_TC; other++) begin
+          if (strict_staging[engine][other] && other > tc) begin
+            staging_above[engine][tc] = 1'b1;
+          end
+          if (shared_staging[engine][other] && (TC_W'(tc) >= turn[engine]
+              ? TC_W'(other) >= turn[engine] && other < tc : TC_W'(other) >= turn[engine] || other < tc)) begin
+            staging_ahead[engine][tc] = 1'b1;
+          end
+        end
+      end
+    end
   end
 
-  // One action per clock: drop, express start, preemptable start, replenish
+  // Decide whether each engine starts, waits for a staging class or refills
+  always_comb begin
+    for (int engine = 0; engine < 2; engine++) begin
+      strict_go[engine] = |(strict_candidates[engine] & ~staging_above[engine]);
+      strict_waiting[engine] = strict_found[engine] || |strict_staging[engine];
+      shared_go[engine] = !strict_waiting[engine] && |(shared_ready[engine] & ~staging_ahead[engine]);
+      refill_due[engine] = !strict_waiting[engine] && !deficit_hold && |shared_candidates[engine]
+        && !(|(shared_candidates[engine] & deficit_ok)) && !(|shared_staging[engine]);
+    end
+  end
+
+  // Deficit round robin among the shared classes of each engine, from the class after the last one served
+  always_comb begin
+    for (int engine = 0; engine < 2; engine++) begin
+      shared_index[engine] = '0;
+      shared_found[engine] = 1'b0;
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        if (!shared_found[engine] && shared_ready[engine][tc] && TC_W'(tc) >= turn[engine]) begin
+          shared_found[engine] = 1'b1;
+          shared_index[engine] = TC_W'(tc);
+        end
+      end
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        if (!shared_found[engine] && shared_ready[engine][tc]) begin
+          shared_found[engine] = 1'b1;
+          shared_index[engine] = TC_W'(tc);
+        end
+      end
+    end
+  end
+
+  // Move each engine's turn past the class it served
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn <= '0;
+    end else begin
+      for (int engine = 0; engine < 2; engine++) begin
+        if (advance_shared[engine]) begin
+          turn[engine] <= shared_index[engine] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Choose one action per clock: drop, express start, preemptable start, replenish
+  always_comb begin
+    pick_drop = drop_found && !drop_busy;
+    pick_express = 1'b0;
+    pick_preempt = 1'b0;
+    pick_shared = 1'b0;
+    chosen_tc = drop_index;
+    if (!pick_drop) begin
+      if (strict_go[1]) begin
+        pick_express = 1'b1;
+        chosen_tc = strict_index[1];
+      end else if (shared_go[1]) begin
+        pick_express = 1'b1;
+        pick_shared = 1'b1;
+        chosen_tc = shared_index[1];
+      end else if (strict_go[0]) begin
+        pick_preempt = 1'b1;
+        chosen_tc = strict_index[0];
+      end else if (shared_go[0]) begin
+        pick_preempt = 1'b1;
+        pick_shared = 1'b1;
+        chosen_tc = shared_index[0];
+      end
+    end
+  end
+
+  // Gate the choice with settled and operational only at the end, because settled comes late from
+  // the gate list's time compare and the choice would otherwise follow it.
+  assign may_start = operational && settled;
+  assign start_drop = stat_room && pick_drop;
+  assign start_express = stat_room && may_start && pick_express;
+  assign start_preempt = stat_room && may_start && pick_preempt;
+  assign shared_pick = stat_room && may_start && pick_shared;
+  assign advance_shared[1] = shared_pick && pick_express;
+  assign advance_shared[0] = shared_pick && pick_preempt;
+  assign stat_push = start_drop || start_express || start_preempt;
+
+  // Take the chosen frame, or refill the shared classes of an engine that has nothing to send
   always_comb begin
     consume = '0;
-    start_express = 1'b0;
-    start_preempt = 1'b0;
-    start_drop = 1'b0;
-    chosen_tc = '0;
-    advance_shared = '0;
-    stat_push = 1'b0;
+    if (stat_push) begin
+      consume[chosen_tc] = 1'b1;
+    end
     replenish = 1'b0;
     replenish_mask = '0;
-    shared_pick = 1'b0;
+    if (!stat_push && may_start) begin
+      if (refill_due[1]) begin
+        replenish = 1'b1;
+        replenish_mask = shared_candidates[1];
+      end else if (refill_due[0]) begin
+        replenish = 1'b1;
+        replenish_mask = shared_candidates[0];
+      end
+    end
+  end
+
+  // Describe the event of the action
+  always_comb begin
     stat_new.set = STAT_SET_PORT;
     stat_new.index = STREAM_W'(PORT);
     stat_new.counter = STAT_FRAMES_OUT;
     report_new = 1'b0;
     tag_new = staged_desc[drop_index].timestamp_tag;
-    if (stat_room) begin
-      if (drop_found && !drop_busy) begin
-        start_drop = 1'b1;
-        chosen_tc = drop_index;
-        stat_push = 1'b1;
-        stat_new.set = staged_desc[drop_index].from_host ? STAT_SET_PORT : STAT_SET_STREAM;
-        stat_new.index = staged_desc[drop_index].from_host ? STREAM_W'(PORT) : staged_desc[drop_index].stream;
-        stat_new.counter = STAT_COUNTER_W'(DROP_OVERSIZE);
-        report_new = staged_desc[drop_index].timestamp_request;
-      end else if (strict_found[1]) begin
-        start_express = 1'b1;
-        chosen_tc = strict_index[1];
-        stat_push = 1'b1;
-      end else if (|shared_ready[1]) begin
-        start_express = 1'b1;
-        chosen_tc = shared_index[1];
-        advance_shared[1] = 1'b1;
-        shared_pick = 1'b1;
-        stat_push = 1'b1;
-      end else if (strict_found[0]) begin
-        start_preempt = 1'b1;
-        chosen_tc = strict_index[0];
-        stat_push = 1'b1;
-      end else if (|shared_ready[0]) begin
-        start_preempt = 1'b1;
-        chosen_tc = shared_index[0];
-        advance_shared[0] = 1'b1;
-        shared_pick = 1'b1;
-        stat_push = 1'b1;
-      end
-    end
-    if (!start_drop && !start_express && !start_preempt && !deficit_hold) begin
-      if (|shared_candidates[1]) begin
-        replenish = 1'b1;
-        replenish_mask = shared_candidates[1];
-      end else if (|shared_candidates[0]) begin
-        replenish = 1'b1;
-        replenish_mask = shared_candidates[0];
-      end
-    end
-    if (start_drop || start_express || start_preempt) begin
-      consume[chosen_tc] = 1'b1;
+    if (pick_drop) begin
+      stat_new.set = staged_desc[drop_index].from_host ? STAT_SET_PORT : STAT_SET_STREAM;
+      stat_new.index = staged_desc[drop_index].from_host ? STREAM_W'(PORT) : staged_desc[drop_index].stream;
+      stat_new.counter = STAT_COUNTER_W'(DROP_OVERSIZE);
+      report_new = staged_desc[drop_index].timestamp_request;
     end
   end
 
