@@ -296,6 +296,7 @@
     unique case (mac_mode[engine])
       0: return 1'b1;
       1: return $urandom_range(0, 99) < 60;
+      3: return 1'b0;
       default: return pace_count[engine] == 0;
     endcase
   endfunction

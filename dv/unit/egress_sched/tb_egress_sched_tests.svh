@@ -1103,6 +1103,282 @@
     final_checks();
   endtask
 
+  // Wait for a frame's first word
+  task automatic wait_offered(input int id);
+    do begin
+      wait_clocks(1);
+    end while (!frames.exists(id) || frames[id].offered_clock == 0);
+  endtask
+
+  // Wait until every listed frame has joined its class's queue
+  task automatic wait_queued(input int ids[$]);
+    bit done;
+    do begin
+      wait_clocks(1);
+      done = 1'b1;
+      foreach (ids[index]) begin
+        if (!frames.exists(ids[index]) || !frames[ids[index]].queued) begin
+          done = 1'b0;
+        end
+      end
+    end while (!done);
+  endtask
+
+  // Order in which the selection rules send frames that all wait on one engine, every head free to start.
+  // Sends at most limit frames and leaves the deficits and the turn where the rules leave them.
+  function automatic void model_order(input int ids[$], input int limit, inout int deficit[8], inout int turn,
+                                      ref int order[$]);
+    int queue[8][$];
+    int sent;
+    foreach (ids[index]) begin
+      queue[frames[ids[index]].tc].push_back(ids[index]);
+    end
+    sent = 0;
+    while (sent < limit) begin
+      int pick;
+      bit shared_waiting;
+      pick = -1;
+      shared_waiting = 1'b0;
+
+      // Take the highest strict class, else the first shared class from the turn with enough deficit
+      for (int tc = 0; tc < 8; tc++) begin
+        if (queue[tc].size() != 0 && tc_strict[tc]) begin
+          pick = tc;
+        end
+        shared_waiting |= queue[tc].size() != 0 && !tc_strict[tc];
+      end
+      if (pick < 0 && !shared_waiting) begin
+        break;
+      end
+      if (pick < 0) begin
+        for (int offset = 0; offset < 8 && pick < 0; offset++) begin
+          int tc;
+          tc = (turn + offset) % 8;
+          if (!tc_strict[tc] && queue[tc].size() != 0 && deficit[tc] >= frames[queue[tc][0]].length) begin
+            pick = tc;
+          end
+        end
+
+        // Give every waiting shared class its quantum when none has enough
+        if (pick < 0) begin
+          for (int tc = 0; tc < 8; tc++) begin
+            if (!tc_strict[tc] && queue[tc].size() != 0) begin
+              deficit[tc] += tc_quantum[tc];
+            end
+          end
+          continue;
+        end
+        deficit[pick] -= frames[queue[pick][0]].length;
+        turn = (pick + 1) % 8;
+      end
+      order.push_back(queue[pick].pop_front());
+      sent++;
+      if (queue[pick].size() == 0) begin
+        deficit[pick] = 0;
+      end
+    end
+  endfunction
+
+  // Frames sent on one engine, in the order of their first words
+  function automatic void sent_order(input int engine, ref int order[$]);
+    foreach (frames[id]) begin
+      if (frames[id].sent && frames[id].engine == engine) begin
+        int position;
+        position = order.size();
+        while (position > 0 && frames[order[position-1]].offered_clock > frames[id].offered_clock) begin
+          position--;
+        end
+        order.insert(position, id);
+      end
+    end
+  endfunction
+
+  function automatic string class_lengths(input int ids[$]);
+    string text;
+    text = "";
+    foreach (ids[index]) begin
+      text = {text, $sformatf("%s%0d:%0d", (index == 0) ? "" : " ", frames[ids[index]].tc, frames[ids[index]].length)};
+    end
+    return text;
+  endfunction
+
+  // Compare the preemptable order after the first frame with the expected one
+  task automatic check_order(input string label, input int first, input int expected[$]);
+    int actual[$];
+    sent_order(1, actual);
+    if (actual.size() == 0 || actual[0] != first) begin
+      fail($sformatf("%s: frame %0d was not the first to leave", label, first));
+    end else begin
+      void'(actual.pop_front());
+    end
+    $display("%s: sent     %s", label, class_lengths(actual));
+    $display("%s: expected %s", label, class_lengths(expected));
+    if (actual.size() != expected.size()) begin
+      fail($sformatf("%s: %0d frames sent after the first, %0d expected", label, actual.size(), expected.size()));
+    end
+    foreach (expected[index]) begin
+      if (index < actual.size() && actual[index] != expected[index]) begin
+        fail($sformatf("%s: frame %0d after the first is %0d (class %0d), expected %0d (class %0d)", label, index,
+                       actual[index], frames[actual[index]].tc, expected[index], frames[expected[index]].tc));
+        break;
+      end
+    end
+  endtask
+
+  // One 64-byte class 5 frame stalled on the preemptable interface, then six 20-byte frames of class 5 and of
+  // class 4, all sent with tready high in every clock
+  task automatic staging_twelve(input string label, input bit strict);
+    int first;
+    int ids[$];
+    int warmup[$];
+    int expected[$];
+    int deficit[8];
+    int turn;
+    mac_mode[0] = 0;
+    mac_mode[1] = 3;
+    source_gap_percent = 0;
+    if (strict) begin
+      set_class(4, 1'b0, 1'b1, 1522, 1536);
+      set_class(5, 1'b0, 1'b1, 1522, 1536);
+    end
+
+    // Queue class 5 behind the first frame before it starts, and class 4 only after it started
+    first = make_frame(5, 64, 1'b1, 0);
+    for (int index = 0; index < 6; index++) begin
+      ids.push_back(make_frame(5, 20, 1'b1, 0));
+    end
+    wait_offered(first);
+    foreach (ids[index]) begin
+      if (!frames[ids[index]].queued || frames[ids[index]].queued_time >= frames[first].offered_time) begin
+        fail($sformatf("%s: class 5 frame %0d was not queued before the first frame started", label, ids[index]));
+      end
+    end
+    for (int index = 0; index < 6; index++) begin
+      ids.push_back(make_frame(4, 20, 1'b1, 0));
+    end
+    wait_queued(ids);
+    wait_clocks(100);
+    $display("%s: twelve frames queued behind the stalled first frame, tready high from clock %0d", label, cycle_number);
+    mac_mode[1] = 0;
+    drain();
+
+    // Expect the rules' order, which is six of class 5, then six of class 4
+    deficit = '{default: 0};
+    turn = 0;
+    warmup.push_back(first);
+    for (int index = 0; index < 6; index++) begin
+      warmup.push_back(ids[index]);
+    end
+    model_order(warmup, 1, deficit, turn, expected);
+    expected.delete();
+    model_order(ids, ids.size(), deficit, turn, expected);
+    foreach (expected[index]) begin
+      if (frames[expected[index]].tc != ((index < 6) ? 5 : 4)) begin
+        fail($sformatf("%s: the model sends class %0d at position %0d", label, frames[expected[index]].tc, index));
+      end
+    end
+    check_order(label, first, expected);
+    final_checks();
+  endtask
+
+  task automatic test_staging_strict();
+    staging_twelve("staging_strict", 1'b1);
+  endtask
+
+  task automatic test_staging_drr();
+    staging_twelve("staging_drr", 1'b0);
+  endtask
+
+  // Random shared classes behind a stalled preemptable interface, sent with tready high in every clock
+  task automatic test_staging_drr_random();
+    int first;
+    int count;
+    int ids[$];
+    int expected[$];
+    int deficit[8];
+    int turn;
+    int first_list[$];
+    mac_mode[0] = 0;
+    mac_mode[1] = 3;
+    for (int tc = 0; tc < 4; tc++) begin
+      set_class(tc, 1'b0, 1'b0, 1522, $urandom_range(20, 600));
+    end
+    $display("staging_drr_random: quanta %0d %0d %0d %0d", tc_quantum[0], tc_quantum[1], tc_quantum[2], tc_quantum[3]);
+
+    // Start one frame alone, then queue the rest while it stalls
+    first = make_frame($urandom_range(0, 3), $urandom_range(14, 80), 1'b1, 0);
+    wait_offered(first);
+    count = $urandom_range(30, 60);
+    for (int index = 0; index < count; index++) begin
+      ids.push_back(make_frame($urandom_range(0, 3), $urandom_range(14, 80), 1'b1, 0));
+    end
+    wait_queued(ids);
+    wait_clocks(100);
+    $display("staging_drr_random: %0d frames queued behind the stalled first frame", count);
+    mac_mode[1] = 0;
+    drain();
+
+    deficit = '{default: 0};
+    turn = 0;
+    first_list.push_back(first);
+    model_order(first_list, 1, deficit, turn, expected);
+    expected.delete();
+    model_order(ids, ids.size(), deficit, turn, expected);
+    check_order("staging_drr_random", first, expected);
+    final_checks();
+  endtask
+
+  // Frame lengths of the rate test and the start-to-start clocks allowed for each
+  localparam int RATE_LENGTHS[3] = '{20, 64, 200};
+  localparam int RATE_LIMITS[3] = '{12, 17, 53};
+
+  // Start-to-start clocks of back-to-back frames of one class with tready high in every clock
+  task automatic staging_rate(input int tc, input int length, input int limit);
+    int first;
+    int ids[$];
+    int order[$];
+    longint span;
+    longint worst;
+    mac_mode[1] = 3;
+    first = make_frame(tc, length, 1'b1, 0);
+    wait_offered(first);
+    for (int index = 0; index < 12; index++) begin
+      ids.push_back(make_frame(tc, length, 1'b1, 0));
+    end
+    wait_queued(ids);
+    wait_clocks(100);
+    mac_mode[1] = 0;
+    drain();
+    worst = 0;
+    for (int index = 1; index < ids.size(); index++) begin
+      span = frames[ids[index]].offered_clock - frames[ids[index-1]].offered_clock;
+      if (span > worst) begin
+        worst = span;
+      end
+    end
+    span = frames[ids[ids.size()-1]].offered_clock - frames[ids[0]].offered_clock;
+    $display("staging_rate: class %0d (%s), %0d-byte frames of %0d words, %0d.%02d clocks per frame, worst %0d, limit %0d",
+             tc, tc_strict[tc] ? "strict" : "shared", length, (length + 3) / 4, span / (ids.size() - 1),
+             (span * 100 / (ids.size() - 1)) % 100, worst, limit);
+    if (worst > limit) begin
+      fail($sformatf("class %0d sends %0d-byte frames %0d clocks apart, limit %0d", tc, length, worst, limit));
+    end
+  endtask
+
+  task automatic test_staging_rate();
+    mac_mode[0] = 0;
+    source_gap_percent = 0;
+    read_ready_percent = 100;
+    free_ready_percent = 100;
+    stat_ready_percent = 100;
+    set_class(5, 1'b0, 1'b1, 1522, 1536);
+    foreach (RATE_LENGTHS[index]) begin
+      staging_rate(5, RATE_LENGTHS[index], RATE_LIMITS[index]);
+      staging_rate(1, RATE_LENGTHS[index], RATE_LIMITS[index]);
+    end
+    final_checks();
+  endtask
+
   initial begin
     errors = 0;
     cycle_number = 0;
@@ -1153,6 +1429,10 @@
       "window_oversize": test_window_oversize();
       "window_boundary": test_window_boundary();
       "link_bypass": test_link_bypass();
+      "staging_strict": test_staging_strict();
+      "staging_drr": test_staging_drr();
+      "staging_drr_random": test_staging_drr_random();
+      "staging_rate": test_staging_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
