@@ -124,6 +124,7 @@ module kgw_egress_sched
   logic [TC_W-1:0] pop_done_tc;
   frame_desc_t pop_desc;
   logic [NUM_TC-1:0][SLOT_W:0] queue_count;
+  logic [NUM_TC-1:0] count_empty;
   logic [SLOT_W:0] slots_in_use;
 
   logic stage_read_valid;
@@ -401,6 +402,7 @@ module kgw_egress_sched
     .pop_done_tc(pop_done_tc),
     .pop_desc(pop_desc),
     .queue_count(queue_count),
+    .count_empty(count_empty),
     .slots_in_use(slots_in_use)
   );
 
@@ -443,7 +445,7 @@ module kgw_egress_sched
   // Count a class as empty once its staged frame is gone too
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
-      queue_empty[tc] = queue_count[tc] == '0 && !stage_occupied[tc];
+      queue_empty[tc] = count_empty[tc] && !stage_occupied[tc];
     end
   end
 

@@ -39,6 +39,7 @@ module kgw_egress_sched_queues
   output frame_desc_t pop_desc,
 
   output logic [NUM_TC-1:0][SLOT_W:0] queue_count,
+  output logic [NUM_TC-1:0] count_empty,
   output logic [SLOT_W:0] slots_in_use
 );
 
@@ -365,6 +366,9 @@ module kgw_egress_sched_queues
       end
     end
   end
+
+  // Give the empty flags to the selection too
+  assign count_empty = queue_empty;
 
   // Count the slots in use
   assign slots_in_use = fresh_next - recycle_count;

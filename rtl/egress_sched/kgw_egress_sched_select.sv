@@ -71,7 +71,7 @@ module kgw_egress_sched_select
   logic [1:0][TC_W-1:0] strict_index;
   logic [1:0] engine_busy;
   logic [1:0] advance_shared;
-  logic [1:0][TC_W-1:0] turn;
+  logic [1:0][NUM_TC-1:0] from_turn;
 
   logic [NUM_TC-1:0] staging;
   logic [1:0][NUM_TC-1:0] staging_engine;
@@ -79,9 +79,7 @@ module kgw_egress_sched_select
   logic [1:0][NUM_TC-1:0] shared_staging;
   logic [1:0][NUM_TC-1:0] staging_above;
   logic [1:0][NUM_TC-1:0] staging_ahead;
-  logic [1:0] strict_waiting;
-  logic [1:0] strict_go;
-  logic [1:0] shared_go;
+  logic [NUM_TC-1:0] passed_over;
   logic [1:0] refill_due;
 
   logic [NUM_TC-1:0] drop_candidates;
@@ -121,29 +119,59 @@ module kgw_egress_sched_select
   assign engine_busy[0] = preempt_busy;
   assign engine_busy[1] = express_busy;
 
+  // Find the classes that wait for a staging class. A class whose next head is still being read
+  // keeps its place. A strict one holds back the lower strict classes and every shared class of
+  // its engine, and a shared one the shared classes after it in the turn. Only registers and gates
+  // feed this, to keep it off the choice.
+  always_comb begin
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      strict_mask[tc] = tc_config[tc].strict;
+      express_mask[tc] = tc_config[tc].express;
+      staging[tc] = !queue_empty[tc] && !fresh[tc] && gate_state[tc];
+    end
+    staging_engine[1] = staging & express_mask;
+    staging_engine[0] = staging & ~express_mask;
+    for (int engine = 0; engine < 2; engine++) begin
+      strict_staging[engine] = staging_engine[engine] & strict_mask;
+      shared_staging[engine] = staging_engine[engine] & ~strict_mask;
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        staging_above[engine][tc] = 1'b0;
+        staging_ahead[engine][tc] = 1'b0;
+        for (int other = 0; other < NUM_TC; other++) begin
+          if (strict_staging[engine][other] && other > tc) begin
+            staging_above[engine][tc] = 1'b1;
+          end
+          if (shared_staging[engine][other] && (from_turn[engine][tc]
+              ? from_turn[engine][other] && other < tc : from_turn[engine][other] || other < tc)) begin
+            staging_ahead[engine][tc] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      if (strict_mask[tc]) begin
+        passed_over[tc] = staging_above[express_mask[tc]][tc];
+      end else begin
+        passed_over[tc] = |strict_staging[express_mask[tc]] || staging_ahead[express_mask[tc]][tc];
+      end
+    end
+  end
+
   // Find the candidates of each engine and the class to drop
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
       oversize[tc] = staged_desc[tc].length > tc_config[tc].max_length || window_over[tc];
-      strict_mask[tc] = tc_config[tc].strict;
-      express_mask[tc] = tc_config[tc].express;
-      eligible[tc] = fresh[tc] && !oversize[tc] && gate_state[tc] && due[tc] && band_ok[tc];
-      staging[tc] = !queue_empty[tc] && !fresh[tc] && gate_state[tc];
+      eligible[tc] = fresh[tc] && !oversize[tc] && gate_state[tc] && due[tc] && band_ok[tc] && !passed_over[tc];
     end
     candidates[1] = eligible & express_mask;
     candidates[0] = eligible & ~express_mask;
-    staging_engine[1] = staging & express_mask;
-    staging_engine[0] = staging & ~express_mask;
     for (int engine = 0; engine < 2; engine++) begin
       if (engine_busy[engine]) begin
         candidates[engine] = '0;
-        staging_engine[engine] = '0;
       end
       strict_candidates[engine] = candidates[engine] & strict_mask;
       shared_candidates[engine] = candidates[engine] & ~strict_mask;
       shared_ready[engine] = deficit_hold ? '0 : shared_candidates[engine] & deficit_ok;
-      strict_staging[engine] = staging_engine[engine] & strict_mask;
-      shared_staging[engine] = staging_engine[engine] & ~strict_mask;
       strict_found[engine] = 1'b0;
       strict_index[engine] = '0;
       for (int tc = 0; tc < NUM_TC; tc++) begin
@@ -152,6 +180,10 @@ module kgw_egress_sched_select
           strict_index[engine] = TC_W'(tc);
         end
       end
+
+      // Refill only when no class of the engine waits and none has enough deficit
+      refill_due[engine] = !strict_found[engine] && !(|strict_staging[engine]) && !(|shared_staging[engine])
+        && !deficit_hold && |shared_candidates[engine] && !(|(shared_candidates[engine] & deficit_ok));
     end
     drop_candidates = fresh & oversize;
     drop_found = 1'b0;
@@ -164,44 +196,13 @@ module kgw_egress_sched_select
     end
   end
 
-  // Find the staging classes ranked ahead of each class. A class whose next head is still being
-  // read keeps its place, and the classes after it wait rather than pass it over.
-  always_comb begin
-    for (int engine = 0; engine < 2; engine++) begin
-      for (int tc = 0; tc < NUM_TC; tc++) begin
-        staging_above[engine][tc] = 1'b0;
-        staging_ahead[engine][tc] = 1'b0;
-        for (int other = 0; other < NUM_TC; other++) begin
-          if (strict_staging[engine][other] && other > tc) begin
-            staging_above[engine][tc] = 1'b1;
-          end
-          if (shared_staging[engine][other] && (TC_W'(tc) >= turn[engine]
-              ? TC_W'(other) >= turn[engine] && other < tc : TC_W'(other) >= turn[engine] || other < tc)) begin
-            staging_ahead[engine][tc] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Decide whether each engine starts, waits for a staging class or refills
-  always_comb begin
-    for (int engine = 0; engine < 2; engine++) begin
-      strict_go[engine] = |(strict_candidates[engine] & ~staging_above[engine]);
-      strict_waiting[engine] = strict_found[engine] || |strict_staging[engine];
-      shared_go[engine] = !strict_waiting[engine] && |(shared_ready[engine] & ~staging_ahead[engine]);
-      refill_due[engine] = !strict_waiting[engine] && !deficit_hold && |shared_candidates[engine]
-        && !(|(shared_candidates[engine] & deficit_ok)) && !(|shared_staging[engine]);
-    end
-  end
-
   // Deficit round robin among the shared classes of each engine, from the class after the last one served
   always_comb begin
     for (int engine = 0; engine < 2; engine++) begin
       shared_index[engine] = '0;
       shared_found[engine] = 1'b0;
       for (int tc = 0; tc < NUM_TC; tc++) begin
-        if (!shared_found[engine] && shared_ready[engine][tc] && TC_W'(tc) >= turn[engine]) begin
+        if (!shared_found[engine] && shared_ready[engine][tc] && from_turn[engine][tc]) begin
           shared_found[engine] = 1'b1;
           shared_index[engine] = TC_W'(tc);
         end
@@ -215,14 +216,17 @@ module kgw_egress_sched_select
     end
   end
 
-  // Move each engine's turn past the class it served
+  // Move each engine's turn past the class it served. The turn is kept as the mask of the classes
+  // at or after it, so that no compare with it lies on the choice.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      turn <= '0;
+      from_turn <= '1;
     end else begin
       for (int engine = 0; engine < 2; engine++) begin
         if (advance_shared[engine]) begin
-          turn[engine] <= shared_index[engine] + 1'b1;
+          for (int tc = 0; tc < NUM_TC; tc++) begin
+            from_turn[engine][tc] <= shared_index[engine] == TC_W'(NUM_TC - 1) || TC_W'(tc) > shared_index[engine];
+          end
         end
       end
     end
@@ -236,17 +240,17 @@ module kgw_egress_sched_select
     pick_shared = 1'b0;
     chosen_tc = drop_index;
     if (!pick_drop) begin
-      if (strict_go[1]) begin
+      if (strict_found[1]) begin
         pick_express = 1'b1;
         chosen_tc = strict_index[1];
-      end else if (shared_go[1]) begin
+      end else if (|shared_ready[1]) begin
         pick_express = 1'b1;
         pick_shared = 1'b1;
         chosen_tc = shared_index[1];
-      end else if (strict_go[0]) begin
+      end else if (strict_found[0]) begin
         pick_preempt = 1'b1;
         chosen_tc = strict_index[0];
-      end else if (shared_go[0]) begin
+      end else if (|shared_ready[0]) begin
         pick_preempt = 1'b1;
         pick_shared = 1'b1;
         chosen_tc = shared_index[0];

@@ -75,7 +75,6 @@ module kgw_egress_sched_stage
       read_want[tc] = holds_desc[tc] && !cell_loaded[tc] && !cell_requested[tc];
       link_want[tc] = holds_desc[tc] && needs_next[tc] && !next_loaded[tc] && !link_requested[tc];
       staged[tc] = holds_desc[tc] && cell_loaded[tc] && (next_loaded[tc] || !needs_next[tc]);
-      fresh[tc] = staged[tc] && age[tc] == FRESH_AGE;
       wire_bytes[tc] = {1'b0, staged_desc[tc].length} + 13'(WIRE_OVERHEAD_BYTES);
       occupied[tc] = holds_desc[tc] || pop_pending[tc];
     end
@@ -138,6 +137,7 @@ module kgw_egress_sched_stage
       link_requested <= '0;
       link_pending <= 1'b0;
       age <= '0;
+      fresh <= '0;
     end else begin
       link_pending <= link_valid && link_grant;
       if (link_valid && link_grant) begin
@@ -147,6 +147,10 @@ module kgw_egress_sched_stage
         if (staged[tc] && age[tc] != FRESH_AGE) begin
           age[tc] <= age[tc] + 1'b1;
         end
+
+        // Register fresh a clock ahead, because selection uses it for every class. A staged
+        // frame stays staged until it is consumed.
+        fresh[tc] <= staged[tc] && age[tc] >= FRESH_AGE - 1'b1 && !consume[tc];
         if (pop_valid && pop_ready && pop_index == TC_W'(tc)) begin
           pop_pending[tc] <= 1'b1;
         end
