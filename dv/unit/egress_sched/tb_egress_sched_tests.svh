@@ -1333,6 +1333,9 @@
       fail($sformatf("only %0d hold rises in four cycles", hold_rises));
     end
     drain();
+    final_checks();
+  endtask
+
   // Wait for a frame's first word
   task automatic wait_offered(input int id);
     do begin
