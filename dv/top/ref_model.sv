@@ -737,6 +737,13 @@ package kgw_ref_pkg;
   endclass
 
   // One fired slot of a calendar
+  // Start of the cycle base + n x cycle_time that holds a time, n negative before the base time
+  function automatic longint cycle_floor(longint base_time, longint cycle_time, longint time_ns);
+    longint cycles = (time_ns - base_time) / cycle_time;
+    if (base_time + cycles * cycle_time > time_ns) cycles--;
+    return base_time + cycles * cycle_time;
+  endfunction
+
   class ref_slot;
     int     port;
     int     entry;
@@ -757,10 +764,8 @@ package kgw_ref_pkg;
 
     // Slots whose container time lies in [from_ns, to_ns), in firing order
     function void slots(longint from_ns, longint to_ns, ref ref_slot result[$]);
-      longint cycle;
       if (cycle_time <= 0 || offset.size() == 0) return;
-      cycle = (from_ns > base_time) ? (from_ns - base_time) / cycle_time : 0;
-      for (longint start = base_time + cycle * cycle_time; start < to_ns; start += cycle_time) begin
+      for (longint start = cycle_floor(base_time, cycle_time, from_ns); start < to_ns; start += cycle_time) begin
         foreach (offset[i]) begin
           ref_slot slot;
           longint time_ns = start + offset[i];
@@ -776,12 +781,10 @@ package kgw_ref_pkg;
       end
     endfunction
 
-    // First cycle start at or after a time
+    // First cycle start at or after a time, which may lie before the base time after a restart
     function longint first_start_at_or_after(longint time_ns);
-      longint cycles;
-      if (time_ns <= base_time) return base_time;
-      cycles = (time_ns - base_time + cycle_time - 1) / cycle_time;
-      return base_time + cycles * cycle_time;
+      longint start = cycle_floor(base_time, cycle_time, time_ns);
+      return (start < time_ns) ? start + cycle_time : start;
     endfunction
   endclass
 

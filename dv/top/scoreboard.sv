@@ -309,9 +309,15 @@ package kgw_scoreboard_pkg;
       ref_calendar calendar;
       longint first_start;
       if (calendars[port].size() == 0) return;
+      restart_gates(port, old_ns, new_ns);
       calendar = calendars[port][calendars[port].size()-1];
       if (calendar.cycle_time <= 0) return;
       first_start = calendar.first_start_at_or_after(new_ns + calendar.lead);
+      if (first_start < calendar.from_ns) begin
+        foreach (calendars[port][e]) if (calendars[port][e].from_ns > first_start) calendars[port][e].from_ns = first_start;
+        $display("scoreboard: port %0d calendar runs again from %0d ns, before its base time %0d ns", port,
+                 first_start, calendar.base_time);
+      end
       if (new_ns > old_ns) begin
         hole_from[port].push_back(old_ns + calendar.lead + 1);
         hole_to[port].push_back(first_start);
@@ -328,6 +334,24 @@ package kgw_scoreboard_pkg;
         end
       end
       $display("scoreboard: port %0d restarts at the cycle starting %0d ns", port, first_start);
+    endfunction
+
+    // A restart finds the cycle in force again as base + n x cycle_time of the schedule in force before the
+    // step, n negative before its base time. That schedule then covers the cycle in force and the one before,
+    // whose events set the hold level that is due at the new time. Earlier schedules cut there run no more.
+    function void restart_gates(int port, longint old_ns, longint new_ns);
+      ref_schedule schedule = schedule_at(port, old_ns);
+      longint from_ns;
+      if (schedule == null || schedule.cycle_time <= 0) return;
+      from_ns = cycle_floor(schedule.base_time, schedule.cycle_time, new_ns) - schedule.cycle_time;
+      if (from_ns >= schedule.from_ns) return;
+      foreach (schedules[port][e]) begin
+        if (schedules[port][e] == schedule) break;
+        if (schedules[port][e].from_ns > from_ns) schedules[port][e].from_ns = from_ns;
+      end
+      schedule.from_ns = from_ns;
+      $display("scoreboard: port %0d gate list restarts in the cycle at %0d ns, its schedule now runs from %0d ns",
+               port, from_ns + schedule.cycle_time, from_ns);
     endfunction
 
     // Slot whose container the egress drops as oversize. The packer builds it from the records that were
@@ -375,10 +399,8 @@ package kgw_scoreboard_pkg;
         longint epoch_to = (e + 1 < schedules[port].size()) ? schedules[port][e+1].from_ns : 64'h7FFF_FFFF_FFFF_FFFF;
         longint low = (from_ns > epoch_from) ? from_ns : epoch_from;
         longint high = (to_ns < epoch_to) ? to_ns : epoch_to;
-        longint cycle;
         if (low >= high || schedule.cycle_time <= 0) continue;
-        cycle = (low > schedule.base_time) ? (low - schedule.base_time) / schedule.cycle_time : 0;
-        for (longint start = schedule.base_time + cycle * schedule.cycle_time; start < high;
+        for (longint start = cycle_floor(schedule.base_time, schedule.cycle_time, low); start < high;
              start += schedule.cycle_time) begin
           gate_span_t cycle_spans[$];
           schedule.spans(start, cycle_spans);

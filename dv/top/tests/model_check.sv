@@ -172,6 +172,11 @@ task automatic model_check_schedule();
     check_value("second cycle first slot", found[3].container_time, 1125000);
   end
   check_value("next cycle start", calendar.first_start_at_or_after(1000001), 1125000);
+  check_value("cycle start before the base time", calendar.first_start_at_or_after(870000), 875000);
+  found.delete();
+  calendar.slots(750000, 1000000, found);
+  check_value("slots in two cycles before the base time", found.size(), 6);
+  if (found.size() == 6) check_value("first slot before the base time", found[0].container_time, 750000);
 
   schedule.cycle_time = 125000;
   schedule.base_time = 1000000;

@@ -220,9 +220,7 @@ task automatic step_time(longint target_ns, longint offset_ns, output longint ol
   int steps_before = time_track.steps;
   bit [31:0] status;
   bit [31:0] restarts_before[PORTS];
-  bit [31:0] restarts_after[PORTS];
   bit [31:0] nanos;
-  longint step_clock;
   for (int p = 0; p < PORTS; p++) reg_read(WINDOW_EGRESS[p], EGRESS_RESTART_COUNT, restarts_before[p]);
   nanos = 32'(magnitude % 1_000_000_000);
   nanos[31] = (offset_ns < 0);
@@ -244,16 +242,31 @@ task automatic step_time(longint target_ns, longint offset_ns, output longint ol
       return;
     end
   end
+  follow_step(offset_ns, old_ns, new_ns);
+  if (old_ns >= target_ns || old_ns + 3 < target_ns) begin
+    error($sformatf("time step applied after %0d ns, target %0d ns", old_ns, target_ns));
+  end
+  repeat (200) @(posedge clk);
+  check_restarts(restarts_before, magnitude);
+endtask
+
+// Follow a step just seen on the time output in the models. Returns the time before and after it.
+task automatic follow_step(longint offset_ns, output longint old_ns, output longint new_ns);
+  longint magnitude = (offset_ns < 0) ? -offset_ns : offset_ns;
+  longint step_clock = time_track.step_clock;
   containers_at_step = sb.containers_seen[0] + sb.containers_seen[1];
-  step_clock = time_track.step_clock;
   new_ns = time_track.ring[step_clock % TIME_RING];
   old_ns = time_track.ring[(step_clock - 1) % TIME_RING];
   sb.time_step(old_ns, offset_ns);
   $display("tb: time stepped from %0d ns to %0d ns in clock %0d", old_ns, new_ns, step_clock);
   if (time_track.step_offset != offset_ns) error($sformatf("time step of %0d ns, expected %0d ns",
                                                            time_track.step_offset, offset_ns));
-  if (old_ns >= target_ns || old_ns + 3 < target_ns) begin
-    error($sformatf("time step applied after %0d ns, target %0d ns", old_ns, target_ns));
+
+  // Check the watched clocks before the step against the model as it stood, because a restart moves its schedules
+  for (int p = 0; p < PORTS; p++) begin
+    if (hold_next_clock[p] == 0 || hold_watch_done[p]) continue;
+    check_hold_clocks(p, hold_next_clock[p], step_clock - 1);
+    hold_next_clock[p] = step_clock;
   end
 
   // Follow the step in the schedule model, and leave the clocks of the walk or the restart out of the hold check
@@ -274,7 +287,11 @@ task automatic step_time(longint target_ns, longint offset_ns, output longint ol
       hold_skip_to.push_back(step_clock + 3 * skipped.size() + 6);
     end
   end
-  repeat (200) @(posedge clk);
+endtask
+
+// RESTART_COUNT of each port against the counts read before a step of a given magnitude
+task automatic check_restarts(bit [31:0] restarts_before[PORTS], longint magnitude);
+  bit [31:0] restarts_after[PORTS];
   for (int p = 0; p < PORTS; p++) begin
     int expected;
     if (sb.schedules[p].size() == 0) continue;
