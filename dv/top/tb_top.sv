@@ -934,6 +934,11 @@ module tb;
   `include "tests/oversize.sv"
   `include "tests/oversize_window.sv"
   `include "tests/host_sched.sv"
+  `include "tests/strict_order_stalled.sv"
+  `include "tests/drr_order_stalled.sv"
+  `include "tests/restart_before_base.sv"
+  `include "tests/hold_after_restart.sv"
+  `include "tests/hold_first_entry.sv"
   `include "tests/local_forward.sv"
   `include "tests/egress_store_full.sv"
   `include "tests/babble_forward.sv"
@@ -1089,6 +1094,11 @@ module tb;
   `KGW_TEST(preempt_bulk)
   `KGW_TEST(swap_held)
   `KGW_TEST(dwrr_shares)
+  `KGW_TEST(strict_order_stalled)
+  `KGW_TEST(drr_order_stalled)
+  `KGW_TEST(restart_before_base)
+  `KGW_TEST(hold_after_restart)
+  `KGW_TEST(hold_first_entry)
   `KGW_TEST(local_forward)
   `KGW_TEST(egress_store_full)
   `KGW_TEST(babble_forward)
