@@ -115,9 +115,11 @@ that covers it, or says that none does yet.
    * - 14
      - The latency bound cannot hold when measured from the start of frame.
      - High
-     - Latency is measured from the controller's handover, and the packing
-       lead in the bound includes the worst-case intake time.
-     - Top ``isolation``
+     - Latency is measured from the controller's handover. Slots fire the
+       worst-case intake time (the packer's intake allowance) later than the
+       packing lead alone gives, so a frame handed over by the container time
+       less the lead is in that container.
+     - Top ``isolation``, ``latency_bound``, ``packer/intake_allowance``
    * - 15
      - One container carries more frames for a channel than its 32-entry
        transmit queue holds.
