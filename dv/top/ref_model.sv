@@ -736,6 +736,14 @@ package kgw_ref_pkg;
     endfunction
   endclass
 
+  // Intake allowance of the packer, in linear ns (Slot calendar and packer, Calendars and cycle counters)
+  localparam longint INTAKE_ALLOWANCE_NS = 1521;
+
+  // Slots fire the packing lead less the intake allowance ahead of their container time, never after it
+  function automatic longint firing_lead(longint packing_lead);
+    return (packing_lead > INTAKE_ALLOWANCE_NS) ? packing_lead - INTAKE_ALLOWANCE_NS : 0;
+  endfunction
+
   // One fired slot of a calendar
   class ref_slot;
     int     port;
@@ -770,7 +778,7 @@ package kgw_ref_pkg;
           slot.entry = i;
           slot.stream = stream[i];
           slot.container_time = time_ns;
-          slot.fire_ns = time_ns - lead;
+          slot.fire_ns = time_ns - firing_lead(lead);
           result.push_back(slot);
         end
       end

@@ -265,7 +265,7 @@ package kgw_scoreboard_pkg;
 
     // Firing time of a slot that has not been seen yet, in the time line of its firing
     function longint fire_time(longint container_time);
-      longint fire_ns = container_time - lead_at(container_time);
+      longint fire_ns = container_time - firing_lead_at(container_time);
       foreach (late_from[i]) if (fire_ns >= late_from[i] && fire_ns < late_to[i]) fire_ns = late_to[i];
       return fire_ns;
     endfunction
@@ -302,18 +302,20 @@ package kgw_scoreboard_pkg;
       late_to.push_back(to_ns);
     endfunction
 
-    // Restart a port's counter after a long step. The first cycle at or after new_ns + lead starts it, and
-    // slots not yet fired before it never fire. Slot records at or after it are forgotten, because a backward
-    // step runs those container times again.
+    // Restart a port's counter after a long step. The first cycle at or after new_ns plus the firing lead
+    // starts it, and slots not yet fired before it never fire. Slot records at or after it are forgotten,
+    // because a backward step runs those container times again.
     function void restart(int port, longint old_ns, longint new_ns);
       ref_calendar calendar;
       longint first_start;
+      longint lead;
       if (calendars[port].size() == 0) return;
       calendar = calendars[port][calendars[port].size()-1];
       if (calendar.cycle_time <= 0) return;
-      first_start = calendar.first_start_at_or_after(new_ns + calendar.lead);
+      lead = firing_lead(calendar.lead);
+      first_start = calendar.first_start_at_or_after(new_ns + lead);
       if (new_ns > old_ns) begin
-        hole_from[port].push_back(old_ns + calendar.lead + 1);
+        hole_from[port].push_back(old_ns + lead + 1);
         hole_to[port].push_back(first_start);
       end
       begin
@@ -323,7 +325,7 @@ package kgw_scoreboard_pkg;
       end
       foreach (calendar.stream[i]) begin
         int s = calendar.stream[i];
-        if (next_slot_ns[s] > old_ns + calendar.lead || next_slot_ns[s] >= first_start) begin
+        if (next_slot_ns[s] > old_ns + lead || next_slot_ns[s] >= first_start) begin
           next_slot_ns[s] = slot_after(s, first_start - 1);
         end
       end
@@ -335,7 +337,7 @@ package kgw_scoreboard_pkg;
     function void slot_dropped(int stream, longint container_time);
       int eligible[NUM_CAN];
       ref_selection selection;
-      longint fire_ns = container_time - lead_at(container_time);
+      longint fire_ns = container_time - firing_lead_at(container_time);
       if (next_slot_ns[stream] != container_time) begin
         error($sformatf("stream %0d: dropped slot at %0d ns is not the slot due at %0d ns", stream,
                         container_time, next_slot_ns[stream]));
@@ -358,13 +360,13 @@ package kgw_scoreboard_pkg;
                container_time, selection.taken.size(), 40 + selection.record_bytes);
     endfunction
 
-    // Lead of the calendar in force for a container time
-    function longint lead_at(longint container_time);
+    // Firing lead of the calendar in force for a container time
+    function longint firing_lead_at(longint container_time);
       longint lead = lead_ns;
       for (int p = 0; p < NUM_PORTS; p++) begin
         foreach (calendars[p][e]) if (calendars[p][e].from_ns <= container_time) lead = calendars[p][e].lead;
       end
-      return lead;
+      return firing_lead(lead);
     endfunction
 
     // Gate spans of a port between two times, each configuration cut at the next one's base time
@@ -659,7 +661,7 @@ package kgw_scoreboard_pkg;
 
       // Count an offer before the container time, and one that waited while built in an earlier window
       begin
-        longint build_ns = slot.container_time - lead_at(slot.container_time);
+        longint build_ns = slot.container_time - firing_lead_at(slot.container_time);
         longint earlier_open;
         longint earlier_close;
         if (frame.offer_ns < slot.container_time) begin
@@ -716,7 +718,7 @@ package kgw_scoreboard_pkg;
         end
         foreach (past_base[p][i]) begin
           if (slot.container_time >= past_base[p][i] &&
-              slot.container_time < past_base[p][i] + lead_at(slot.container_time)) begin
+              slot.container_time < past_base[p][i] + firing_lead_at(slot.container_time)) begin
             review_early_slot_after_past_base++;
           end
         end
@@ -775,7 +777,7 @@ package kgw_scoreboard_pkg;
     function int slots_pending(int stream, longint now_ns);
       int count = 0;
       longint at = next_slot_ns[stream];
-      while (at >= 0 && at - lead_at(at) <= now_ns && count < 8) begin
+      while (at >= 0 && at - firing_lead_at(at) <= now_ns && count < 8) begin
         count++;
         at = slot_after(stream, at);
       end

@@ -5,7 +5,7 @@ function automatic int taken_older_than(int stream, longint age_ns);
   int count = 0;
   foreach (sb.slots[key]) begin
     kgw_slot_record slot = sb.slots[key];
-    longint fire_ns = slot.container_time - sb.lead_at(slot.container_time);
+    longint fire_ns = slot.container_time - sb.firing_lead_at(slot.container_time);
     if (slot.stream != stream) continue;
     foreach (slot.selection.taken[i]) if (fire_ns - slot.selection.taken[i].intake_ns > age_ns) count++;
   end
@@ -54,8 +54,8 @@ task automatic test_aging();
   start_port(0, cycle, lead, offsets, streams, 20000, time_track.linear_ns + 100000, base);
 
   for (int k = 1; k <= cycles; k++) begin
-    longint fire_50 = base + k * cycle + offsets[0] - lead;
-    longint fire_51 = base + k * cycle + offsets[1] - lead;
+    longint fire_50 = base + k * cycle + offsets[0] - firing_lead(lead);
+    longint fire_51 = base + k * cycle + offsets[1] - firing_lead(lead);
     $display("aging: cycle %0d", k);
 
     // Stream 50: two records that will be past the maximum age at the slot

@@ -28,7 +28,7 @@ task automatic test_drr_shares();
   // Ten records per channel in each of the first four cycles, about 1,900 bytes a cycle in a per-channel
   // pattern of lengths, then two cycles that drain the backlog
   for (int k = 1; k <= cycles; k++) begin
-    longint fire_ns = base + k * cycle + offsets[0] - lead;
+    longint fire_ns = base + k * cycle + offsets[0] - firing_lead(lead);
     wait_until_ns(fire_ns - 45000);
     for (int j = 0; j < 10 && k <= cycles - 2; j++) begin
       for (int c = 0; c < CHANNELS; c++) begin

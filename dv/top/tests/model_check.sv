@@ -168,10 +168,23 @@ task automatic model_check_schedule();
   calendar.slots(1000000, 1250000, found);
   check_value("slots in two cycles", found.size(), 6);
   if (found.size() == 6) begin
-    check_value("slot at offset 0 fires a lead early", found[0].fire_ns, 995000);
+    check_value("slot at offset 0 fires the lead less 1521 ns early", found[0].fire_ns, 996521);
+    check_value("slot at 60 us fires the lead less 1521 ns early", found[2].fire_ns, 1056521);
     check_value("second cycle first slot", found[3].container_time, 1125000);
   end
   check_value("next cycle start", calendar.first_start_at_or_after(1000001), 1125000);
+
+  // Check that a lead at or below the intake allowance fires at the container time
+  found.delete();
+  calendar.lead = 1521;
+  calendar.slots(1000000, 1125000, found);
+  if (found.size() == 3) check_value("slot with a lead of 1521 ns fires at its time", found[1].fire_ns, 1002000);
+  else check_value("slots in one cycle", found.size(), 3);
+  found.delete();
+  calendar.lead = 1522;
+  calendar.slots(1000000, 1125000, found);
+  if (found.size() == 3) check_value("slot with a lead of 1522 ns fires 1 ns early", found[1].fire_ns, 1001999);
+  else check_value("slots in one cycle", found.size(), 3);
 
   schedule.cycle_time = 125000;
   schedule.base_time = 1000000;

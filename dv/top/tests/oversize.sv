@@ -26,7 +26,7 @@ task automatic test_oversize();
   // Lower the limit of class 7 and fill stream 110 with 10 long frames well before its slot
   set_class(0, 7, 1536, 300, 1'b1, 1'b1);
   start = cycle_start_at(base, cycle, time_track.linear_ns) + 2 * cycle;
-  wait_until_ns(start + 20000 - lead - 40000);
+  wait_until_ns(start + 20000 - firing_lead(lead) - 40000);
   for (int i = 0; i < 10; i++) begin
     can_frame frame = make_can_frame(2, 29'h052, 1'b0, 1'b1, 4'd15);
     u_can.bus[2].controller.on_receive(frame);
@@ -34,7 +34,7 @@ task automatic test_oversize();
   end
 
   // The container of 800 bytes is dropped as it enters, and the slots behind it go out
-  wait_until_ns(start + 20000 - lead + 3000);
+  wait_until_ns(start + 20000 - firing_lead(lead) + 3000);
   sb.slot_dropped(110, start + 20000);
   dropped++;
   seen_111 = sb.containers_seen[0];
@@ -44,13 +44,13 @@ task automatic test_oversize();
   // Fill it again under the default limit, and lower the limit while the container waits for its window
   set_class(0, 7, 1536, 1522, 1'b1, 1'b1);
   start = cycle_start_at(base, cycle, time_track.linear_ns) + 2 * cycle;
-  wait_until_ns(start + 20000 - lead - 40000);
+  wait_until_ns(start + 20000 - firing_lead(lead) - 40000);
   for (int i = 0; i < 10; i++) begin
     can_frame frame = make_can_frame(2, 29'h052, 1'b0, 1'b1, 4'd15);
     u_can.bus[2].controller.on_receive(frame);
     wait_ns(600);
   end
-  wait_until_ns(start + 20000 - lead + 3000);
+  wait_until_ns(start + 20000 - firing_lead(lead) + 3000);
   sb.slot_dropped(110, start + 20000);
   dropped++;
   wait_until_ns(start + 20000 - 5000);

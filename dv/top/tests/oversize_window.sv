@@ -33,7 +33,7 @@ task automatic test_oversize_window();
 
   // Fill stream 110 with 10 long frames well before its slot, for a container of 6.6 us on the wire
   start = cycle_start_at(base, cycle, time_track.linear_ns) + 2 * cycle;
-  wait_until_ns(start + 20000 - lead - 40000);
+  wait_until_ns(start + 20000 - firing_lead(lead) - 40000);
   for (int i = 0; i < 10; i++) begin
     can_frame frame = make_can_frame(2, 29'h052, 1'b0, 1'b1, 4'd15);
     u_can.bus[2].controller.on_receive(frame);
@@ -41,7 +41,7 @@ task automatic test_oversize_window();
   end
 
   // The container can never start, so it must leave the class queue and let the slots behind it go
-  wait_until_ns(start + 20000 - lead + 3000);
+  wait_until_ns(start + 20000 - firing_lead(lead) + 3000);
   sb.slot_dropped(110, start + 20000);
   seen_before = sb.containers_seen[0];
   wait_until_ns(start + 4 * cycle);

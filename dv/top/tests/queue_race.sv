@@ -32,7 +32,7 @@ task automatic test_queue_race();
   // Phase of the train against the firing clock steps by one per slot, over all 16 phases
   for (int k = 1; k <= cycles; k++) begin
     for (int i = 0; i < 8; i++) begin
-      longint fire_ns = base + k * cycle + offsets[i] - lead;
+      longint fire_ns = base + k * cycle + offsets[i] - firing_lead(lead);
       int phase = (8 * (k - 1) + i) % spacing;
       longint start_ns = fire_ns - longint'(per_slot / 2) * spacing * 3 + 30;
       wait_until_ns(start_ns);

@@ -13,7 +13,7 @@ task automatic test_time_back_cycle();
   longint new_ns;
   longint restart_start;
   int copies = 0;
-  $display("time_back_cycle: step back one cycle and 5 us, 3 us after the slot of stream 93 fired");
+  $display("time_back_cycle: step back one cycle and 5 us, 13 us into the cycle, after the slot of stream 93 fired");
   bring_up();
   watchdog_clocks = 8_000_000;
   sched_traffic(90, 3, 2'b01, 30.0);
@@ -39,7 +39,7 @@ task automatic test_time_back_cycle();
 
   // Step back from 13 us into the cycle, when the container of 20 us waits for its window
   step_time(start + 13000, -(cycle + 5000), old_ns, new_ns);
-  restart_start = cycle_start_at(base, cycle, new_ns + lead + cycle - 1);
+  restart_start = cycle_start_at(base, cycle, new_ns + firing_lead(lead) + cycle - 1);
   $display("time_back_cycle: cycles continue at %0d ns in the new time", restart_start);
   if (restart_start != start) error($sformatf("time_back_cycle: step landed %0d ns before the cycle at %0d ns",
                                               start - new_ns, start));
