@@ -91,8 +91,11 @@ package kgw_scoreboard_pkg;
     kgw_time_track time_track;
 
     // Timing that the design states and the tests program
-    // Stated worst-case intake time (501 clocks) plus ten clocks for the fabric and the tail flits
-    longint        intake_max_ns = 1533;
+    // Intake allowance (Slot calendar and packer, Calendars and cycle counters)
+    longint        intake_max_ns = INTAKE_ALLOWANCE_NS;
+    // Latest sequence request after a firing. The last copy of two full containers that fire together is sent
+    // 2.60 us after the firing (Slot calendar and packer, Build time and packing lead), and every slot raises
+    // its request before its copies, so 3 us leaves room for a short stall.
     longint        snapshot_delay_max_ns = 3000;
     int            byte_time = 8;
     longint        lead_ns = 10000;
@@ -130,6 +133,9 @@ package kgw_scoreboard_pkg;
     int            ambiguous_taken;
     longint        latency_max_ns[NUM_STREAMS];
     longint        latency_max_all_ns;
+    longint        container_latency_max_ns[NUM_STREAMS];
+    longint        container_latency_max_all_ns;
+    int            certain_taken;
     int            offer_clocks_max;
     int            offer_clocks_max_shared;
     int            offers_checked;
@@ -345,7 +351,7 @@ package kgw_scoreboard_pkg;
       for (int c = 0; c < NUM_CAN; c++) begin
         eligible[c] = 0;
         foreach (packer.queue[stream * NUM_CAN + c][i]) begin
-          if (packer.queue[stream * NUM_CAN + c][i].handover_ns + intake_max_ns < fire_ns) eligible[c] = i + 1;
+          if (packer.queue[stream * NUM_CAN + c][i].handover_ns + intake_max_ns <= fire_ns) eligible[c] = i + 1;
         end
       end
       selection = packer.select(stream, fire_ns, eligible);
@@ -467,7 +473,9 @@ package kgw_scoreboard_pkg;
              && model.timestamp == seen.timestamp;
     endfunction
 
-    // Eligible prefix of each queue, with the certain records and the uncertain ones the container shows were taken
+    // Eligible prefix of each queue. A record handed over at least the intake allowance before the firing, so
+    // by the container time less the packing lead, is certain. A later one up to the latest sequence request
+    // counts only when the container shows it was taken.
     function void eligible_counts(int stream, longint fire_ns, ref_container seen, output int eligible[NUM_CAN],
                                   output int uncertain);
       uncertain = 0;
@@ -475,7 +483,7 @@ package kgw_scoreboard_pkg;
         ref_frame frames[$] = packer.queue[stream * NUM_CAN + c];
         eligible[c] = 0;
         foreach (frames[i]) begin
-          if (frames[i].handover_ns + intake_max_ns < fire_ns) begin
+          if (frames[i].handover_ns + intake_max_ns <= fire_ns) begin
             eligible[c] = i + 1;
           end else if (frames[i].handover_ns <= fire_ns + snapshot_delay_max_ns) begin
             foreach (seen.records[r]) begin
@@ -491,7 +499,7 @@ package kgw_scoreboard_pkg;
 
     // Queued frames of a stream against a firing time, all in the current time line
     function void show_queues(int stream, longint fire_ns);
-      $display("scoreboard: stream %0d queues at the firing time %0d ns, certain before %0d ns:", stream, fire_ns,
+      $display("scoreboard: stream %0d queues at the firing time %0d ns, certain up to %0d ns:", stream, fire_ns,
                fire_ns - intake_max_ns);
       for (int c = 0; c < NUM_CAN; c++) begin
         foreach (packer.queue[stream * NUM_CAN + c][i]) begin
@@ -568,6 +576,7 @@ package kgw_scoreboard_pkg;
         counters.count_stream(s, DROP_EXPIRED);
         counters.count_channel(slot.selection.expired[i].channel, DROP_EXPIRED);
       end
+      check_certain(slot.selection, seen, fire_ns);
       slot.stream = s;
       slot.container_time = seen.container_time;
       slot.sequence_number = sequencer.take(s);
@@ -589,6 +598,21 @@ package kgw_scoreboard_pkg;
                  slot.sequence_number);
       end
       return 1'b1;
+    endfunction
+
+    // Name every record that was due by the nominal time and that the model takes but the container lacks
+    function void check_certain(ref_selection selection, ref_container seen, longint fire_ns);
+      foreach (selection.taken[i]) begin
+        bit found = 1'b0;
+        if (selection.taken[i].handover_ns + intake_max_ns > fire_ns) continue;
+        certain_taken++;
+        foreach (seen.records[r]) if (same_frame(selection.taken[i], seen.records[r])) found = 1'b1;
+        if (!found) begin
+          error($sformatf("stream %0d container %0d ns lacks %s, handed over at %0d ns, by its time less the lead",
+                          seen.stream, seen.container_time, selection.taken[i].describe(),
+                          selection.taken[i].handover_ns));
+        end
+      end
     endfunction
 
     // Compare a copy with the model byte for byte, and explain the first difference
@@ -623,8 +647,13 @@ package kgw_scoreboard_pkg;
       end
       foreach (slot.selection.taken[i]) begin
         longint latency = frame.offer_ns - slot.selection.taken[i].handover_ns;
+        longint to_container = slot.container_time - slot.selection.taken[i].handover_ns;
         if (latency > latency_max_ns[slot.stream]) latency_max_ns[slot.stream] = latency;
         if (latency > latency_max_all_ns) latency_max_all_ns = latency;
+        if (to_container > container_latency_max_ns[slot.stream]) begin
+          container_latency_max_ns[slot.stream] = to_container;
+        end
+        if (to_container > container_latency_max_all_ns) container_latency_max_all_ns = to_container;
       end
     endfunction
 
@@ -789,8 +818,10 @@ package kgw_scoreboard_pkg;
                frames_accepted, frames_dropped, records_seen, containers_seen[0], containers_seen[1], empty_seen);
       $display("scoreboard: offers checked %0d, worst %0d clocks after a gate opening, %0d after a previous container",
                offers_checked, offer_clocks_max, offer_clocks_max_shared);
-      $display("scoreboard: worst CAN-to-container latency %0d ns, %0d records placed by the container",
-               latency_max_all_ns, ambiguous_taken);
+      $display("scoreboard: worst CAN-to-container latency %0d ns to the offer, %0d ns to the container time",
+               latency_max_all_ns, container_latency_max_all_ns);
+      $display("scoreboard: %0d records due by the container time less the packing lead, %0d placed by the container",
+               certain_taken, ambiguous_taken);
       $display("scoreboard: %0d slots missed, %0d of %0d guard bands overrun", slots_missed, guard_overruns,
                guard_checked);
     endfunction

@@ -48,15 +48,20 @@ task automatic test_isolation();
   sb.check_slots_until(base + (cycles + 2) * cycle);
   check_nothing_left(conforming, cycle + lead + sb.intake_max_ns);
 
-  // Latency bound: one cycle plus the programmed lead plus the stated worst-case intake time
-  bound = cycle + lead + 1503;
+  // Check the latency to the container time against one cycle plus the packing lead. Each slot has its own
+  // window, so the offer may add the clock that reaches the container time and the eight of the offer rule.
+  bound = cycle + lead;
   foreach (conforming[i]) begin
     longint dropped = 0;
-    $display("isolation: stream %0d worst latency %0d ns, bound %0d ns", conforming[i],
-             sb.latency_max_ns[conforming[i]], bound);
-    if (sb.latency_max_ns[conforming[i]] > bound) begin
-      error($sformatf("isolation: stream %0d latency %0d ns exceeds %0d ns", conforming[i],
-                      sb.latency_max_ns[conforming[i]], bound));
+    $display("isolation: stream %0d worst latency %0d ns to the container time, %0d ns to the offer, bound %0d ns",
+             conforming[i], sb.container_latency_max_ns[conforming[i]], sb.latency_max_ns[conforming[i]], bound);
+    if (sb.container_latency_max_ns[conforming[i]] > bound) begin
+      error($sformatf("isolation: stream %0d latency %0d ns to the container time exceeds %0d ns", conforming[i],
+                      sb.container_latency_max_ns[conforming[i]], bound));
+    end
+    if (sb.latency_max_ns[conforming[i]] > bound + 4 * (sb.offer_limit_clocks + 1)) begin
+      error($sformatf("isolation: stream %0d latency %0d ns to the offer exceeds %0d ns", conforming[i],
+                      sb.latency_max_ns[conforming[i]], bound + 4 * (sb.offer_limit_clocks + 1)));
     end
     for (int r = DROP_NO_RULE; r <= DROP_EXPIRED; r++) begin
       dropped += sb.counters.stream_count(conforming[i], r);
