@@ -175,7 +175,8 @@ model in that clock.
    * - ``c_early_slot_after_past_base``
      - Scoreboard
      - After a swap armed with a base time in the past, a slot within the
-       packing lead of the adjusted base time is offered in time
+       firing lead (the packing lead less the intake allowance) of the
+       adjusted base time is offered in time
      - Review finding 8
    * - ``c_reservation_below_usage``
      - Test ``reservation_change``
@@ -204,7 +205,7 @@ model in that clock.
      - Review finding 18
    * - ``c_built_in_earlier_window``
      - Scoreboard
-     - A container whose build time (its container time less the packing
+     - A container whose firing time (its container time less the firing
        lead) falls in an earlier window of its class is offered at or after
        its container time
      - Review finding 20

@@ -42,9 +42,12 @@ checker it belongs to.
        stream, inside its port mask, never twice), its gate window, its
        guard band, the 8-clock offer rule of the Egress scheduler chapter
        (section Transmit) and that it is not offered before its container
-       time (section Selection). ``check_slots_until`` also requires every
-       slot due before a deadline to have been seen on every port of its
-       stream.
+       time (section Selection). A record handed over at or before its
+       slot's container time less the packing lead must be in that slot's
+       container whenever the selection has room for it (Slot calendar and
+       packer, Calendars and cycle counters). ``check_slots_until`` also
+       requires every slot due before a deadline to have been seen on every
+       port of its stream.
    * - Receive model (``rx_model.sv``)
      - Every container the ports pass or discard, the FRER verdicts, the
        stream filters and meters, and every CAN egress handover with its
@@ -92,19 +95,28 @@ comparison is the check.
      - Reason
    * - ``ambiguous_taken``, records placed by the container
      - Scoreboard
-     - A record handed over within the stated intake time of a firing may
-       or may not be taken, and both are correct. ``queue_race`` requires
-       some, to show that its case was reached.
+     - A record handed over after its slot's container time less the
+       packing lead, and no later than 3 us after the slot fires, may or may
+       not be taken, and both are correct. A record handed over after that
+       window must not be taken. ``queue_race`` requires some, to show that
+       its case was reached.
+   * - ``certain_taken``
+     - Scoreboard
+     - Records that were due by their slot's container time less the packing
+       lead. Each one that the model takes and the container lacks is an
+       error of the transmit path check.
    * - ``frames_accepted``, ``frames_dropped``, ``records_seen``,
        ``containers_seen``, ``empty_seen``
      - Scoreboard
      - Volume of the test. The drops are predicted per reason and compared
        with the statistics counters where a test reads them.
-   * - ``latency_max_ns``, ``offer_clocks_max``,
-       ``offer_clocks_max_shared``
+   * - ``latency_max_ns``, ``container_latency_max_ns``,
+       ``offer_clocks_max``, ``offer_clocks_max_shared``
      - Scoreboard
-     - Worst cases for the log. The 8-clock bound itself is checked at every
-       offer.
+     - Worst cases for the log, from the handover of a frame's last beat to
+       the offer of its container and to its container time. The 8-clock
+       bound itself is checked at every offer, and ``isolation`` checks its
+       conforming streams against one cycle plus the packing lead.
    * - ``review_*``
      - Scoreboard, receive model
      - Cases of the design review, which feed the cover points of
