@@ -91,8 +91,11 @@ package kgw_scoreboard_pkg;
     kgw_time_track time_track;
 
     // Timing that the design states and the tests program
-    // Stated worst-case intake time (501 clocks) plus ten clocks for the fabric and the tail flits
-    longint        intake_max_ns = 1533;
+    // Intake allowance (Slot calendar and packer, Calendars and cycle counters)
+    longint        intake_max_ns = INTAKE_ALLOWANCE_NS;
+    // Latest sequence request after a firing. The last copy of two full containers that fire together is sent
+    // 2.60 us after the firing (Slot calendar and packer, Build time and packing lead), and every slot raises
+    // its request before its copies, so 3 us leaves room for a short stall.
     longint        snapshot_delay_max_ns = 3000;
     int            byte_time = 8;
     longint        lead_ns = 10000;
@@ -130,6 +133,9 @@ package kgw_scoreboard_pkg;
     int            ambiguous_taken;
     longint        latency_max_ns[NUM_STREAMS];
     longint        latency_max_all_ns;
+    longint        container_latency_max_ns[NUM_STREAMS];
+    longint        container_latency_max_all_ns;
+    int            certain_taken;
     int            offer_clocks_max;
     int            offer_clocks_max_shared;
     int            offers_checked;
@@ -265,7 +271,7 @@ package kgw_scoreboard_pkg;
 
     // Firing time of a slot that has not been seen yet, in the time line of its firing
     function longint fire_time(longint container_time);
-      longint fire_ns = container_time - lead_at(container_time);
+      longint fire_ns = container_time - firing_lead_at(container_time);
       foreach (late_from[i]) if (fire_ns >= late_from[i] && fire_ns < late_to[i]) fire_ns = late_to[i];
       return fire_ns;
     endfunction
@@ -302,24 +308,26 @@ package kgw_scoreboard_pkg;
       late_to.push_back(to_ns);
     endfunction
 
-    // Restart a port's counter after a long step. The first cycle at or after new_ns + lead starts it, and
-    // slots not yet fired before it never fire. Slot records at or after it are forgotten, because a backward
-    // step runs those container times again.
+    // Restart a port's counter after a long step. The first cycle at or after new_ns plus the firing lead
+    // starts it, and slots not yet fired before it never fire. Slot records at or after it are forgotten,
+    // because a backward step runs those container times again.
     function void restart(int port, longint old_ns, longint new_ns);
       ref_calendar calendar;
       longint first_start;
+      longint lead;
       if (calendars[port].size() == 0) return;
       restart_gates(port, old_ns, new_ns);
       calendar = calendars[port][calendars[port].size()-1];
       if (calendar.cycle_time <= 0) return;
-      first_start = calendar.first_start_at_or_after(new_ns + calendar.lead);
+      lead = firing_lead(calendar.lead);
+      first_start = calendar.first_start_at_or_after(new_ns + lead);
       if (first_start < calendar.from_ns) begin
         foreach (calendars[port][e]) if (calendars[port][e].from_ns > first_start) calendars[port][e].from_ns = first_start;
         $display("scoreboard: port %0d calendar runs again from %0d ns, before its base time %0d ns", port,
                  first_start, calendar.base_time);
       end
       if (new_ns > old_ns) begin
-        hole_from[port].push_back(old_ns + calendar.lead + 1);
+        hole_from[port].push_back(old_ns + lead + 1);
         hole_to[port].push_back(first_start);
       end
       begin
@@ -329,7 +337,7 @@ package kgw_scoreboard_pkg;
       end
       foreach (calendar.stream[i]) begin
         int s = calendar.stream[i];
-        if (next_slot_ns[s] > old_ns + calendar.lead || next_slot_ns[s] >= first_start) begin
+        if (next_slot_ns[s] > old_ns + lead || next_slot_ns[s] >= first_start) begin
           next_slot_ns[s] = slot_after(s, first_start - 1);
         end
       end
@@ -359,7 +367,7 @@ package kgw_scoreboard_pkg;
     function void slot_dropped(int stream, longint container_time);
       int eligible[NUM_CAN];
       ref_selection selection;
-      longint fire_ns = container_time - lead_at(container_time);
+      longint fire_ns = container_time - firing_lead_at(container_time);
       if (next_slot_ns[stream] != container_time) begin
         error($sformatf("stream %0d: dropped slot at %0d ns is not the slot due at %0d ns", stream,
                         container_time, next_slot_ns[stream]));
@@ -367,7 +375,7 @@ package kgw_scoreboard_pkg;
       for (int c = 0; c < NUM_CAN; c++) begin
         eligible[c] = 0;
         foreach (packer.queue[stream * NUM_CAN + c][i]) begin
-          if (packer.queue[stream * NUM_CAN + c][i].handover_ns + intake_max_ns < fire_ns) eligible[c] = i + 1;
+          if (packer.queue[stream * NUM_CAN + c][i].handover_ns + intake_max_ns <= fire_ns) eligible[c] = i + 1;
         end
       end
       selection = packer.select(stream, fire_ns, eligible);
@@ -382,13 +390,13 @@ package kgw_scoreboard_pkg;
                container_time, selection.taken.size(), 40 + selection.record_bytes);
     endfunction
 
-    // Lead of the calendar in force for a container time
-    function longint lead_at(longint container_time);
+    // Firing lead of the calendar in force for a container time
+    function longint firing_lead_at(longint container_time);
       longint lead = lead_ns;
       for (int p = 0; p < NUM_PORTS; p++) begin
         foreach (calendars[p][e]) if (calendars[p][e].from_ns <= container_time) lead = calendars[p][e].lead;
       end
-      return lead;
+      return firing_lead(lead);
     endfunction
 
     // Gate spans of a port between two times, each configuration cut at the next one's base time
@@ -487,7 +495,9 @@ package kgw_scoreboard_pkg;
              && model.timestamp == seen.timestamp;
     endfunction
 
-    // Eligible prefix of each queue, with the certain records and the uncertain ones the container shows were taken
+    // Eligible prefix of each queue. A record handed over at least the intake allowance before the firing, so
+    // by the container time less the packing lead, is certain. A later one up to the latest sequence request
+    // counts only when the container shows it was taken.
     function void eligible_counts(int stream, longint fire_ns, ref_container seen, output int eligible[NUM_CAN],
                                   output int uncertain);
       uncertain = 0;
@@ -495,7 +505,7 @@ package kgw_scoreboard_pkg;
         ref_frame frames[$] = packer.queue[stream * NUM_CAN + c];
         eligible[c] = 0;
         foreach (frames[i]) begin
-          if (frames[i].handover_ns + intake_max_ns < fire_ns) begin
+          if (frames[i].handover_ns + intake_max_ns <= fire_ns) begin
             eligible[c] = i + 1;
           end else if (frames[i].handover_ns <= fire_ns + snapshot_delay_max_ns) begin
             foreach (seen.records[r]) begin
@@ -511,7 +521,7 @@ package kgw_scoreboard_pkg;
 
     // Queued frames of a stream against a firing time, all in the current time line
     function void show_queues(int stream, longint fire_ns);
-      $display("scoreboard: stream %0d queues at the firing time %0d ns, certain before %0d ns:", stream, fire_ns,
+      $display("scoreboard: stream %0d queues at the firing time %0d ns, certain up to %0d ns:", stream, fire_ns,
                fire_ns - intake_max_ns);
       for (int c = 0; c < NUM_CAN; c++) begin
         foreach (packer.queue[stream * NUM_CAN + c][i]) begin
@@ -588,6 +598,7 @@ package kgw_scoreboard_pkg;
         counters.count_stream(s, DROP_EXPIRED);
         counters.count_channel(slot.selection.expired[i].channel, DROP_EXPIRED);
       end
+      check_certain(slot.selection, seen, fire_ns);
       slot.stream = s;
       slot.container_time = seen.container_time;
       slot.sequence_number = sequencer.take(s);
@@ -609,6 +620,21 @@ package kgw_scoreboard_pkg;
                  slot.sequence_number);
       end
       return 1'b1;
+    endfunction
+
+    // Name every record that was due by the nominal time and that the model takes but the container lacks
+    function void check_certain(ref_selection selection, ref_container seen, longint fire_ns);
+      foreach (selection.taken[i]) begin
+        bit found = 1'b0;
+        if (selection.taken[i].handover_ns + intake_max_ns > fire_ns) continue;
+        certain_taken++;
+        foreach (seen.records[r]) if (same_frame(selection.taken[i], seen.records[r])) found = 1'b1;
+        if (!found) begin
+          error($sformatf("stream %0d container %0d ns lacks %s, handed over at %0d ns, by its time less the lead",
+                          seen.stream, seen.container_time, selection.taken[i].describe(),
+                          selection.taken[i].handover_ns));
+        end
+      end
     endfunction
 
     // Compare a copy with the model byte for byte, and explain the first difference
@@ -643,8 +669,13 @@ package kgw_scoreboard_pkg;
       end
       foreach (slot.selection.taken[i]) begin
         longint latency = frame.offer_ns - slot.selection.taken[i].handover_ns;
+        longint to_container = slot.container_time - slot.selection.taken[i].handover_ns;
         if (latency > latency_max_ns[slot.stream]) latency_max_ns[slot.stream] = latency;
         if (latency > latency_max_all_ns) latency_max_all_ns = latency;
+        if (to_container > container_latency_max_ns[slot.stream]) begin
+          container_latency_max_ns[slot.stream] = to_container;
+        end
+        if (to_container > container_latency_max_all_ns) container_latency_max_all_ns = to_container;
       end
     endfunction
 
@@ -681,7 +712,7 @@ package kgw_scoreboard_pkg;
 
       // Count an offer before the container time, and one that waited while built in an earlier window
       begin
-        longint build_ns = slot.container_time - lead_at(slot.container_time);
+        longint build_ns = slot.container_time - firing_lead_at(slot.container_time);
         longint earlier_open;
         longint earlier_close;
         if (frame.offer_ns < slot.container_time) begin
@@ -738,7 +769,7 @@ package kgw_scoreboard_pkg;
         end
         foreach (past_base[p][i]) begin
           if (slot.container_time >= past_base[p][i] &&
-              slot.container_time < past_base[p][i] + lead_at(slot.container_time)) begin
+              slot.container_time < past_base[p][i] + firing_lead_at(slot.container_time)) begin
             review_early_slot_after_past_base++;
           end
         end
@@ -797,7 +828,7 @@ package kgw_scoreboard_pkg;
     function int slots_pending(int stream, longint now_ns);
       int count = 0;
       longint at = next_slot_ns[stream];
-      while (at >= 0 && at - lead_at(at) <= now_ns && count < 8) begin
+      while (at >= 0 && at - firing_lead_at(at) <= now_ns && count < 8) begin
         count++;
         at = slot_after(stream, at);
       end
@@ -809,8 +840,10 @@ package kgw_scoreboard_pkg;
                frames_accepted, frames_dropped, records_seen, containers_seen[0], containers_seen[1], empty_seen);
       $display("scoreboard: offers checked %0d, worst %0d clocks after a gate opening, %0d after a previous container",
                offers_checked, offer_clocks_max, offer_clocks_max_shared);
-      $display("scoreboard: worst CAN-to-container latency %0d ns, %0d records placed by the container",
-               latency_max_all_ns, ambiguous_taken);
+      $display("scoreboard: worst CAN-to-container latency %0d ns to the offer, %0d ns to the container time",
+               latency_max_all_ns, container_latency_max_all_ns);
+      $display("scoreboard: %0d records due by the container time less the packing lead, %0d placed by the container",
+               certain_taken, ambiguous_taken);
       $display("scoreboard: %0d slots missed, %0d of %0d guard bands overrun", slots_missed, guard_overruns,
                guard_checked);
     endfunction
