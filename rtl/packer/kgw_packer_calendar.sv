@@ -79,6 +79,14 @@ module kgw_packer_calendar
   logic [LINEAR_W-1:0] position_base;
   logic [LINEAR_W-1:0] position_offset;
   logic                position_after;
+  logic                position_before;
+  logic                divide_before;
+  logic [HALF_W:0]     ahead_low;
+  logic [HALF_W-1:0]   ahead_high_plain;
+  logic [HALF_W-1:0]   ahead_high_carried;
+  logic [HALF_W-1:0]   ahead_high;
+  logic [LINEAR_W-1:0] position_ahead;
+  logic [31:0]         position_remainder;
   logic                position_unequal;
   logic [HALF_W:0]     offset_low;
   logic [HALF_W:0]     offset_high_plain;
@@ -284,13 +292,13 @@ module kgw_packer_calendar
     .clk(clk),
     .rst_n(rst_n),
     .start(divider_start),
-    .dividend(position_offset),
+    .dividend(position_before ? position_ahead : position_offset),
     .divisor(own_cycle_time),
     .done(divider_done),
     .remainder(remainder)
   );
 
-  assign divider_start = (state == CAL_POSITION) && position_after;
+  assign divider_start = (state == CAL_POSITION) && (position_after || position_before);
 
   // Step the counter
   always_ff @(posedge clk) begin
@@ -361,7 +369,7 @@ module kgw_packer_calendar
           end
 
           CAL_POSITION: begin
-            if (position_after) begin
+            if (position_after || position_before) begin
               state <= CAL_DIVIDE;
             end else begin
               state <= CAL_FETCH;
@@ -449,11 +457,16 @@ module kgw_packer_calendar
   assign position_offset = {offset_high[HALF_W-1:0], offset_low[HALF_W-1:0]};
   assign position_after = offset_high[HALF_W] && position_unequal;
 
+  // Subtract the time from the base time the same way, for a restart before the base time
+  assign ahead_high = ahead_low[HALF_W] ? ahead_high_carried : ahead_high_plain;
+  assign position_ahead = {ahead_high, ahead_low[HALF_W-1:0]};
+  assign position_before = !offset_high[HALF_W];
+
   // Split the 64-bit sums into halves
   // The upper half plus or minus one is registered a clock ahead, so each sum is one 32-bit
   // carry chain and a select. Only CAL_ALIGN_UP sums cycle_start in the clock after it is
   // written, so CAL_ALIGN loads the incremented upper half for it.
-  assign align_low = {1'b0, snapshot_time[HALF_W-1:0]} - {1'b0, remainder};
+  assign align_low = {1'b0, snapshot_time[HALF_W-1:0]} - {1'b0, position_remainder};
   assign aligned_start[HALF_W-1:0] = align_low[HALF_W-1:0];
   assign aligned_start[LINEAR_W-1:HALF_W] = align_low[HALF_W] ? snapshot_high_down
                                                               : snapshot_time[LINEAR_W-1:HALF_W];
@@ -495,10 +508,29 @@ module kgw_packer_calendar
         offset_high_carried <= {1'b0, shifted_time[LINEAR_W-1:HALF_W]}
                                + {1'b0, ~own_base_time[LINEAR_W-1:HALF_W]} + 1'b1;
         position_unequal <= shifted_time != own_base_time;
+        ahead_low <= {1'b0, own_base_time[HALF_W-1:0]} + {1'b0, ~shifted_time[HALF_W-1:0]} + 1'b1;
+        ahead_high_plain <= own_base_time[LINEAR_W-1:HALF_W] + ~shifted_time[LINEAR_W-1:HALF_W];
+        ahead_high_carried <= own_base_time[LINEAR_W-1:HALF_W] + ~shifted_time[LINEAR_W-1:HALF_W] + 1'b1;
       end
 
       CAL_POSITION: begin
         cycle_start <= position_base;
+        divide_before <= position_before;
+      end
+
+      // Turn the distance to a later base time into the remainder past a cycle start
+      // Before the base time the divider takes base - time, whose remainder r gives the cycle start
+      // time + r. Loading c - r makes the alignment below give the same start as for a later time.
+      CAL_DIVIDE: begin
+        if (divider_done) begin
+          if (!divide_before) begin
+            position_remainder <= remainder;
+          end else if (remainder == '0) begin
+            position_remainder <= '0;
+          end else begin
+            position_remainder <= own_cycle_time - remainder;
+          end
+        end
       end
 
       CAL_ALIGN: begin
@@ -506,7 +538,7 @@ module kgw_packer_calendar
       end
 
       CAL_ALIGN_UP: begin
-        if (remainder != '0) begin
+        if (position_remainder != '0) begin
           cycle_start <= aligned_up_start;
         end
       end
