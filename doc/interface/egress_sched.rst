@@ -471,8 +471,9 @@ has ``tlast`` and the valid bytes from lane 0 up. Once a frame's first word
 is offered, the words follow without a gap as long as the buffer manager
 answers each read in the third clock after its handshake, holds
 ``read_ready`` low for at most two clocks in a row and takes each free
-within 24 clocks. The second cell of a frame is requested in the clock the
-frame is chosen, and later cells up to two ahead. A longer read stall can
+within 24 clocks. A frame's first word is offered from the clock after the
+frame is chosen, and its second cell is requested in that clock, with later
+cells up to two ahead. A longer read stall can
 leave a gap inside a frame, with ``tvalid`` low between two words. A cell
 is freed after the handshake of its last word.
 

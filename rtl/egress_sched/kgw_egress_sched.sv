@@ -148,7 +148,6 @@ module kgw_egress_sched
   logic start_express;
   logic start_preempt;
   logic start_drop;
-  logic [TC_W-1:0] chosen_tc;
   logic select_stat_valid;
   stat_event_t select_stat_event;
   logic select_stat_report;
@@ -157,6 +156,17 @@ module kgw_egress_sched
   logic express_busy;
   logic preempt_busy;
   logic drop_busy;
+  logic launch_express;
+  logic launch_preempt;
+  logic launch_drop;
+  logic [NUM_TC-1:0] launch_class;
+  frame_desc_t launch_desc;
+  logic [CELL_BITS-1:0] launch_cell;
+  cell_t launch_next;
+  logic [7:0] launch_cells;
+  logic express_taken;
+  logic preempt_taken;
+  logic drop_taken;
   logic express_timestamp;
   logic [7:0] express_tag;
   logic preempt_timestamp;
@@ -180,6 +190,7 @@ module kgw_egress_sched
   // Read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(READ_TAG_DEPTH+1)-1:0] reads_outstanding;
+  logic [TC_W-1:0] chosen_tc;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_TC-1:0] stage_occupied;
   logic start_second;
@@ -474,9 +485,9 @@ module kgw_egress_sched
     .wire_time(wire_time),
     .window_check(window_check),
     .window_limit(window_limit),
-    .express_busy(express_busy),
-    .preempt_busy(preempt_busy),
-    .drop_busy(drop_busy),
+    .express_busy(express_taken),
+    .preempt_busy(preempt_taken),
+    .drop_busy(drop_taken),
     .consume(consume),
     .start_express(start_express),
     .start_preempt(start_preempt),
@@ -489,16 +500,56 @@ module kgw_egress_sched
     .stat_ready(select_stat_ready)
   );
 
+  // Launch the chosen frame in the next clock. The choice is registered as a one-hot class beside
+  // the staged data, because the late choice would otherwise drive the wide data select and the
+  // engines' fetch state in the same clock. The staged data of a consumed class holds through
+  // the launch clock, because its next head frame is popped in that clock at the earliest and
+  // lands two clocks later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launch_express <= 1'b0;
+      launch_preempt <= 1'b0;
+      launch_drop <= 1'b0;
+      launch_class <= '0;
+    end else begin
+      launch_express <= start_express;
+      launch_preempt <= start_preempt;
+      launch_drop <= start_drop;
+      launch_class <= consume;
+    end
+  end
+
+  // Select the launched class's staged data
+  always_comb begin
+    launch_desc = '0;
+    launch_cell = '0;
+    launch_next = '0;
+    launch_cells = '0;
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      if (launch_class[tc]) begin
+        launch_desc = launch_desc | staged_desc[tc];
+        launch_cell = launch_cell | staged_cell[tc];
+        launch_next = launch_next | staged_next[tc];
+        launch_cells = launch_cells | staged_cells[tc];
+      end
+    end
+  end
+
+  // Keep the choice off an engine until its launch has made it busy
+  assign express_taken = express_busy || launch_express;
+  assign preempt_taken = preempt_busy || launch_preempt;
+  assign drop_taken = drop_busy || launch_drop;
+
   // Transmit engines
   kgw_egress_sched_tx u_express (
     .clk(clk),
     .rst_n(rst_n),
-    .start(start_express),
-    .start_desc(staged_desc[chosen_tc]),
-    .start_cell(staged_cell[chosen_tc]),
-    .start_next(staged_next[chosen_tc]),
-    .start_cells(staged_cells[chosen_tc]),
-    .start_read_granted(read_req_grant[0] && start_express),
+    .start(launch_express),
+    .start_desc(launch_desc),
+    .start_cell(launch_cell),
+    .start_next(launch_next),
+    .start_cells(launch_cells),
+    .start_read_granted(read_req_grant[0] && launch_express),
     .busy(express_busy),
     .link_valid(link_req_valid[LINK_EXPRESS]),
     .link_handle(link_req_handle[LINK_EXPRESS]),
@@ -526,12 +577,12 @@ module kgw_egress_sched
   kgw_egress_sched_tx u_preempt (
     .clk(clk),
     .rst_n(rst_n),
-    .start(start_preempt),
-    .start_desc(staged_desc[chosen_tc]),
-    .start_cell(staged_cell[chosen_tc]),
-    .start_next(staged_next[chosen_tc]),
-    .start_cells(staged_cells[chosen_tc]),
-    .start_read_granted(read_req_grant[1] && start_preempt),
+    .start(launch_preempt),
+    .start_desc(launch_desc),
+    .start_cell(launch_cell),
+    .start_next(launch_next),
+    .start_cells(launch_cells),
+    .start_read_granted(read_req_grant[1] && launch_preempt),
     .busy(preempt_busy),
     .link_valid(link_req_valid[LINK_PREEMPT]),
     .link_handle(link_req_handle[LINK_PREEMPT]),
@@ -560,9 +611,9 @@ module kgw_egress_sched
   kgw_egress_sched_drop u_drop (
     .clk(clk),
     .rst_n(rst_n),
-    .start(start_drop),
-    .start_desc(staged_desc[chosen_tc]),
-    .start_next(staged_next[chosen_tc]),
+    .start(launch_drop),
+    .start_desc(launch_desc),
+    .start_next(launch_next),
     .busy(drop_busy),
     .link_valid(link_req_valid[LINK_DROP]),
     .link_handle(link_req_handle[LINK_DROP]),
@@ -574,13 +625,12 @@ module kgw_egress_sched
     .free_grant(free_req_grant[FREE_DROP])
   );
 
-  // Issue the second cell's read in the clock a frame is chosen, a clock ahead of the
-  // engine. The staged cell count is registered to keep this path short.
-  assign start_second = staged_cells[chosen_tc] > 8'd1;
-  assign read_req_valid[0] = express_read_valid || (start_express && start_second);
-  assign read_req_handle[0] = start_express ? staged_next[chosen_tc] : express_read_handle;
-  assign read_req_valid[1] = preempt_read_valid || (start_preempt && start_second);
-  assign read_req_handle[1] = start_preempt ? staged_next[chosen_tc] : preempt_read_handle;
+  // Issue the second cell's read in the clock a frame is launched, a clock ahead of the engine
+  assign start_second = launch_cells > 8'd1;
+  assign read_req_valid[0] = express_read_valid || (launch_express && start_second);
+  assign read_req_handle[0] = launch_express ? launch_next : express_read_handle;
+  assign read_req_valid[1] = preempt_read_valid || (launch_preempt && start_second);
+  assign read_req_handle[1] = launch_preempt ? launch_next : preempt_read_handle;
 
   // Route staging and intake to the cell access
   assign link_req_valid[LINK_STAGE] = stage_link_valid;

@@ -80,6 +80,18 @@ module kgw_egress_sched_tx
   logic unused_fields;
   logic free_push;
 
+  logic sending;
+  logic [CELL_BITS-1:0] send_cell;
+  cell_t send_handle;
+  logic send_valid;
+  logic [2:0] send_index;
+  logic [WORDS_W-1:0] send_count;
+  logic [WORDS_W-1:0] send_last;
+  logic [3:0] send_keep;
+  logic send_timestamp;
+  logic [7:0] send_tag;
+  logic [3:0] start_keep;
+
   logic beat;
   logic frame_end;
   logic cell_end;
@@ -110,37 +122,74 @@ module kgw_egress_sched_tx
     .rst_n(rst_n),
     .in_valid(free_push),
     .in_ready(free_in_ready),
-    .in_data(current_handle),
+    .in_data(send_handle),
     .out_valid(free_valid),
     .out_ready(free_grant),
     .out_data(free_handle),
     .count(unused_free_count)
   );
 
+  // Keep of the last beat of the starting frame
+  always_comb begin
+    unique case (start_desc.length[1:0])
+      2'd1: start_keep = 4'b0001;
+      2'd2: start_keep = 4'b0011;
+      2'd3: start_keep = 4'b0111;
+      default: start_keep = 4'b1111;
+    endcase
+  end
+
+  // Offer the first word in the start clock straight from the start inputs, and later words
+  // from the registered state
+  always_comb begin
+    if (start) begin
+      sending = 1'b1;
+      send_cell = start_cell;
+      send_handle = start_desc.head;
+      send_valid = 1'b1;
+      send_index = '0;
+      send_count = '0;
+      send_last = WORDS_W'((start_desc.length - 1'b1) >> 2);
+      send_keep = start_keep;
+      send_timestamp = start_desc.timestamp_request;
+      send_tag = start_desc.timestamp_tag;
+    end else begin
+      sending = busy;
+      send_cell = current_cell;
+      send_handle = current_handle;
+      send_valid = current_valid;
+      send_index = word_index;
+      send_count = words_sent;
+      send_last = last_word;
+      send_keep = last_keep;
+      send_timestamp = timestamp_request;
+      send_tag = tag;
+    end
+  end
+
   // Stream the current cell, four bytes a beat
-  assign tvalid = busy && current_valid && free_in_ready;
-  assign tdata = current_cell[32*word_index+:32];
-  assign tlast = busy && words_sent == last_word;
-  assign tkeep = tlast ? last_keep : 4'hF;
+  assign tvalid = sending && send_valid && free_in_ready;
+  assign tdata = send_cell[32*send_index+:32];
+  assign tlast = sending && send_count == send_last;
+  assign tkeep = tlast ? send_keep : 4'hF;
   assign beat = tvalid && tready;
   assign frame_end = beat && tlast;
-  assign cell_end = beat && !tlast && word_index == 3'd7;
+  assign cell_end = beat && !tlast && send_index == 3'd7;
   assign free_push = frame_end || cell_end;
-  assign held_take = busy && held_out_valid && (!current_valid || cell_end);
+  assign held_take = sending && held_out_valid && (!send_valid || cell_end);
 
   // Report the first word of a tagged frame
-  assign timestamp_taken = beat && words_sent == '0 && timestamp_request;
-  assign timestamp_tag = tag;
+  assign timestamp_taken = beat && send_count == '0 && send_timestamp;
+  assign timestamp_tag = send_tag;
 
   // Frame being sent
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;
       current_valid <= 1'b0;
-    end else if (start) begin
-      busy <= 1'b1;
-      current_valid <= 1'b1;
     end else begin
+      busy <= sending;
+      current_valid <= send_valid;
       if (frame_end) begin
         busy <= 1'b0;
         current_valid <= 1'b0;
@@ -154,29 +203,21 @@ module kgw_egress_sched_tx
 
   // Word position and the current cell
   always_ff @(posedge clk) begin
-    if (start) begin
-      current_cell <= start_cell;
-      current_handle <= start_desc.head;
-      word_index <= '0;
-      words_sent <= '0;
-      last_word <= WORDS_W'((start_desc.length - 1'b1) >> 2);
-      unique case (start_desc.length[1:0])
-        2'd1: last_keep <= 4'b0001;
-        2'd2: last_keep <= 4'b0011;
-        2'd3: last_keep <= 4'b0111;
-        default: last_keep <= 4'b1111;
-      endcase
-      timestamp_request <= start_desc.timestamp_request;
-      tag <= start_desc.timestamp_tag;
-    end else begin
-      if (beat) begin
-        words_sent <= words_sent + 1'b1;
-        word_index <= word_index + 1'b1;
-      end
-      if (held_take) begin
-        current_cell <= held_out.data;
-        current_handle <= held_out.handle;
-      end
+    current_cell <= send_cell;
+    current_handle <= send_handle;
+    word_index <= send_index;
+    words_sent <= send_count;
+    last_word <= send_last;
+    last_keep <= send_keep;
+    timestamp_request <= send_timestamp;
+    tag <= send_tag;
+    if (beat) begin
+      words_sent <= send_count + 1'b1;
+      word_index <= send_index + 1'b1;
+    end
+    if (held_take) begin
+      current_cell <= held_out.data;
+      current_handle <= held_out.handle;
     end
   end
 
