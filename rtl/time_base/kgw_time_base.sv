@@ -54,16 +54,26 @@ module kgw_time_base
     return {low[HALF_W] ? high_carried : high_plain, low[HALF_W-1:0]};
   endfunction
 
-  // Subtract two 64-bit values as a 32-bit difference and a select of the upper half differences
-  function automatic logic [LINEAR_W-1:0] subtract_halves(input logic [LINEAR_W-1:0] left,
+  localparam int unsigned BLOCK_W = 16;
+  localparam int unsigned NUM_BLOCKS = LINEAR_W / BLOCK_W;
+
+  // Subtract two 64-bit values in 16-bit blocks, each block's borrow picking the next difference
+  // The set offset is formed from linear_q in the clock it is loaded, and a 32-bit borrow chain
+  // ahead of the upper half select does not fit the clock there.
+  function automatic logic [LINEAR_W-1:0] subtract_blocks(input logic [LINEAR_W-1:0] left,
                                                           input logic [LINEAR_W-1:0] right);
-    logic [HALF_W:0] low;
-    logic [HALF_W-1:0] high_plain;
-    logic [HALF_W-1:0] high_borrowed;
-    low = {1'b0, left[HALF_W-1:0]} - {1'b0, right[HALF_W-1:0]};
-    high_plain = left[LINEAR_W-1:HALF_W] - right[LINEAR_W-1:HALF_W];
-    high_borrowed = left[LINEAR_W-1:HALF_W] - right[LINEAR_W-1:HALF_W] - 1'b1;
-    return {low[HALF_W] ? high_borrowed : high_plain, low[HALF_W-1:0]};
+    logic [BLOCK_W:0] plain;
+    logic [BLOCK_W:0] borrowed;
+    logic borrow;
+    logic [LINEAR_W-1:0] difference;
+    borrow = 1'b0;
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      plain = {1'b0, left[b*BLOCK_W+:BLOCK_W]} - {1'b0, right[b*BLOCK_W+:BLOCK_W]};
+      borrowed = {1'b0, left[b*BLOCK_W+:BLOCK_W]} - {1'b0, right[b*BLOCK_W+:BLOCK_W]} - 1'b1;
+      difference[b*BLOCK_W+:BLOCK_W] = borrow ? borrowed[BLOCK_W-1:0] : plain[BLOCK_W-1:0];
+      borrow = borrow ? borrowed[BLOCK_W] : plain[BLOCK_W];
+    end
+    return difference;
   endfunction
 
   // Compare two 64-bit values by halves, so that each compare is 32 bits long
@@ -533,7 +543,7 @@ module kgw_time_base
       linear_stepped[c] = add_halves(linear_q, step_linear_add_q[c]);
       step_reached[c] = step_threshold_q[c][LINEAR_W]
                         || at_least_halves(linear_q, step_threshold_q[c][LINEAR_W-1:0]);
-      set_offset[c] = subtract_halves(set_base_q[c], linear_q);
+      set_offset[c] = subtract_blocks(set_base_q[c], linear_q);
       for (int w = 0; w < NUM_WRAPS; w++) begin
         nanos_stepped[c][w] = nanos_q + step_nanos_add_q[c][w][NANOS_W-1:0];
         window_low_reached[c][w] = nanos_window_sum[c][WINDOW_W-1:0] >= step_bound_low_q[w];

@@ -14,6 +14,7 @@ module kgw_time_pulse
 );
 
   localparam int unsigned HALF_W = LINEAR_W / 2;
+  localparam int unsigned QUARTER_W = HALF_W / 2;
 
   logic [LINEAR_W-1:0] edge_time;
   logic [HALF_W-1:0] edge_high_up;
@@ -41,7 +42,11 @@ module kgw_time_pulse
   assign edge_high = edge_time[LINEAR_W-1:HALF_W];
 
   // Position against the next edge
-  assign low_borrow = linear_low < edge_low;
+  // The lower half compare is taken by 16-bit quarters, to keep a 32-bit borrow chain off the
+  // edge_reached enable.
+  assign low_borrow = (linear_low[HALF_W-1:QUARTER_W] < edge_low[HALF_W-1:QUARTER_W])
+                      || ((linear_low[HALF_W-1:QUARTER_W] == edge_low[HALF_W-1:QUARTER_W])
+                          && (linear_low[QUARTER_W-1:0] < edge_low[QUARTER_W-1:0]));
   assign edge_reached = (linear_high > edge_high) || ((linear_high == edge_high) && !low_borrow);
   assign since_high_zero = low_borrow ? (linear_high == edge_high_up) : (linear_high == edge_high);
 
