@@ -971,6 +971,7 @@ module tb;
   `include "tests/can_ninth_launch.sv"
   `include "egress_env.sv"
   `include "tests/can_giveback_chain.sv"
+  `include "tests/can_equal_launches.sv"
   `include "host_env.sv"
   `include "tests/host_bulk.sv"
   `include "tests/packing_bulk.sv"
@@ -1135,6 +1136,7 @@ module tb;
   `KGW_TEST(can_eight_lists)
   `KGW_TEST(can_ninth_launch)
   `KGW_TEST(can_giveback_chain)
+  `KGW_TEST(can_equal_launches)
   `KGW_TEST(rx_reset)
   `KGW_TEST(host_bulk)
   `KGW_TEST(packing_bulk)
