@@ -972,6 +972,7 @@ module tb;
   `include "egress_env.sv"
   `include "tests/can_giveback_chain.sv"
   `include "tests/can_equal_launches.sv"
+  `include "tests/can_backlog_reset.sv"
   `include "host_env.sv"
   `include "tests/host_bulk.sv"
   `include "tests/packing_bulk.sv"
@@ -1137,6 +1138,7 @@ module tb;
   `KGW_TEST(can_ninth_launch)
   `KGW_TEST(can_giveback_chain)
   `KGW_TEST(can_equal_launches)
+  `KGW_TEST(can_backlog_reset)
   `KGW_TEST(rx_reset)
   `KGW_TEST(host_bulk)
   `KGW_TEST(packing_bulk)
