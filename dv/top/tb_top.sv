@@ -974,6 +974,7 @@ module tb;
   `include "tests/can_equal_launches.sv"
   `include "tests/can_backlog_reset.sv"
   `include "tests/can_launch_times_255.sv"
+  `include "tests/can_keys_255.sv"
   `include "host_env.sv"
   `include "tests/host_bulk.sv"
   `include "tests/packing_bulk.sv"
@@ -1141,6 +1142,7 @@ module tb;
   `KGW_TEST(can_equal_launches)
   `KGW_TEST(can_backlog_reset)
   `KGW_TEST(can_launch_times_255)
+  `KGW_TEST(can_keys_255)
   `KGW_TEST(rx_reset)
   `KGW_TEST(host_bulk)
   `KGW_TEST(packing_bulk)
