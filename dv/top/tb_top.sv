@@ -970,11 +970,12 @@ module tb;
   `include "tests/can_eight_lists.sv"
   `include "tests/can_ninth_launch.sv"
   `include "egress_env.sv"
-  `include "tests/can_giveback_chain.sv"
-  `include "tests/can_equal_launches.sv"
-  `include "tests/can_backlog_reset.sv"
   `include "tests/can_launch_times_255.sv"
   `include "tests/can_keys_255.sv"
+  `include "tests/can_giveback_chain.sv"
+  `include "tests/can_equal_launches.sv"
+  `include "tests/can_steady_latency.sv"
+  `include "tests/can_backlog_reset.sv"
   `include "host_env.sv"
   `include "tests/host_bulk.sv"
   `include "tests/packing_bulk.sv"
@@ -1138,11 +1139,12 @@ module tb;
   `KGW_TEST(can_early_behind_large)
   `KGW_TEST(can_eight_lists)
   `KGW_TEST(can_ninth_launch)
-  `KGW_TEST(can_giveback_chain)
-  `KGW_TEST(can_equal_launches)
-  `KGW_TEST(can_backlog_reset)
   `KGW_TEST(can_launch_times_255)
   `KGW_TEST(can_keys_255)
+  `KGW_TEST(can_giveback_chain)
+  `KGW_TEST(can_equal_launches)
+  `KGW_TEST(can_steady_latency)
+  `KGW_TEST(can_backlog_reset)
   `KGW_TEST(rx_reset)
   `KGW_TEST(host_bulk)
   `KGW_TEST(packing_bulk)
