@@ -774,6 +774,70 @@ module tb;
     return frame;
   endfunction
 
+  // Hand a frame over so that its last beat is taken at last_ns. The channel's beats go without gaps from
+  // then on, and a beat is taken at the second edge after the call, 6 ns on.
+  task automatic hand_over_at(can_frame frame, longint last_ns, output can_frame handed);
+    int beats = 1 + (frame.length() + 3) / 4;
+    u_can.vif[frame.channel].rx_gap_percent = 0;
+    while (time_track.linear_ns < last_ns - 6 - 3 * (beats - 1)) @(negedge clk);
+    frame.timestamp = time_ns;
+    u_can.bus[frame.channel].controller.on_receive(frame);
+    handed = u_can.bus[frame.channel].controller.handed[$];
+  endtask
+
+  // Container time of the stream's container that carries a frame, or -1 when none does
+  function automatic longint carried_at(int stream, can_frame frame);
+    foreach (sb.slots[key]) begin
+      kgw_slot_record slot = sb.slots[key];
+      if (slot.stream != stream || slot.seen == 2'b00) continue;
+      foreach (slot.selection.taken[r]) begin
+        ref_frame taken = slot.selection.taken[r];
+        if (taken.channel == frame.channel && taken.id == frame.id && taken.timestamp == frame.timestamp) begin
+          return slot.container_time;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // Frames placed against the eligibility edge of a slot (its container time less the packing lead), with the
+  // container each must go in
+  can_frame placed_frames[$];
+  int       placed_streams[$];
+  longint   placed_edges[$];
+  longint   placed_targets[$];
+  longint   placed_expected[$];
+
+  task automatic place_frame(int stream, int channel, bit [28:0] id, bit fdf, bit [3:0] dlc, longint edge_ns,
+                             longint offset_ns, longint expected);
+    can_frame handed;
+    hand_over_at(make_can_frame(channel, id, 1'b0, fdf, dlc), edge_ns + offset_ns, handed);
+    placed_frames.push_back(handed);
+    placed_streams.push_back(stream);
+    placed_edges.push_back(edge_ns);
+    placed_targets.push_back(edge_ns + offset_ns);
+    placed_expected.push_back(expected);
+  endtask
+
+  // Check each placed frame's last beat and container
+  function automatic void check_placed(string test);
+    foreach (placed_frames[i]) begin
+      can_frame frame = placed_frames[i];
+      longint last_ns = time_track.extend(frame.handover_block_ns);
+      longint carried = carried_at(placed_streams[i], frame);
+      $display("%s: stream %0d channel %0d %s, last beat %0d ns from the edge at %0d ns, container %0d ns, expected %0d ns",
+               test, placed_streams[i], frame.channel, frame.describe(), last_ns - placed_edges[i], placed_edges[i],
+               carried, placed_expected[i]);
+      if (last_ns < placed_targets[i] || last_ns > placed_targets[i] + 100) begin
+        error($sformatf("%s: frame %0d last beat at %0d ns, placed for %0d ns", test, i, last_ns, placed_targets[i]));
+      end
+      if (carried != placed_expected[i]) begin
+        error($sformatf("%s: frame %0d of stream %0d in the container of %0d ns, expected %0d ns", test, i,
+                        placed_streams[i], carried, placed_expected[i]));
+      end
+    end
+  endfunction
+
   task automatic wait_ns(longint ns);
     longint deadline = time_track.linear_ns + ns;
     while (time_track.linear_ns < deadline) @(posedge clk);

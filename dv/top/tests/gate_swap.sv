@@ -26,6 +26,9 @@ task automatic test_gate_swap();
   set_channel_default(0, stream_action(50));
   set_channel_default(1, stream_action(51));
   add_exact_rule(2, 1'b0, 29'h052, stream_action(52));
+  add_exact_rule(3, 1'b0, 29'h050, stream_action(50));
+  add_exact_rule(4, 1'b0, 29'h051, stream_action(51));
+  add_exact_rule(5, 1'b0, 29'h053, stream_action(52));
   table_commit();
 
   // First list: class 7 windows at 20 us and at the cycle end, each held, released in between
@@ -56,17 +59,38 @@ task automatic test_gate_swap();
   set_schedule(0, second, cycle, swap_base, lead, hold_advance + 500, release_advance + 500, adjusted);
   if (adjusted != swap_base) error($sformatf("gate_swap: base %0d ns adjusted to %0d ns", swap_base, adjusted));
 
-  // Fill stream 52 so that its last slot before the swap carries a full container that cannot end before it
-  // Frames are spaced so that the intake buffer of two largest frames never fills
-  wait_until_ns(swap_base - 8000 - lead - 50000);
-  $display("gate_swap: handing over 24 long frames for the slot at %0d ns", swap_base - 8000);
-  for (int i = 0; i < 24; i++) begin
-    can_frame frame = make_can_frame(2, 29'h052, 1'b0, 1'b1, 4'd15);
-    u_can.bus[2].controller.on_receive(frame);
-    wait_ns(600);
+  // Old side: the last old slots of streams 50 and 51 get one frame 2 us inside their edge and one 2 us
+  // outside it, which must wait for the first new slot
+  place_frame(50, 3, 29'h050, 1'b0, 4'd8, swap_base - 105000 - lead, -2000, swap_base - 105000);
+  place_frame(50, 3, 29'h050, 1'b0, 4'd8, swap_base - 105000 - lead, 2000, swap_base + 3000);
+  place_frame(51, 4, 29'h051, 1'b0, 4'd8, swap_base - 100000 - lead, -2000, swap_base - 100000);
+  place_frame(51, 4, 29'h051, 1'b0, 4'd8, swap_base - 100000 - lead, 2000, swap_base + 10000);
+
+  // Give stream 52's last slot before the swap a long container that cannot end before it. The 18 long
+  // frames and the short frame on channel 5 fill 1,388 of the 1,476 record bytes, so the short frame 2 us
+  // outside the edge would still fit. Long frames are spaced so that the intake buffer of two largest
+  // frames never fills, and the six after the edge go in the first new slot.
+  $display("gate_swap: handing over 24 long frames around the edge of the slot at %0d ns", swap_base - 8000);
+  for (int i = 0; i < 18; i++) begin
+    place_frame(52, 2, 29'h052, 1'b1, 4'd15, swap_base - 8000 - lead, -2000 - 600 * (17 - i), swap_base - 8000);
   end
+  place_frame(52, 5, 29'h053, 1'b0, 4'd8, swap_base - 8000 - lead, -1500, swap_base - 8000);
+  place_frame(52, 5, 29'h053, 1'b0, 4'd8, swap_base - 8000 - lead, 2000, swap_base + 117000);
+  for (int i = 0; i < 6; i++) begin
+    place_frame(52, 2, 29'h052, 1'b1, 4'd15, swap_base - 8000 - lead, 2600 + 600 * i, swap_base + 117000);
+  end
+
+  // New side: stream 50's first new slot has its edge before the calendar swap and stream 51's at the gate
+  // list swap
+  place_frame(50, 3, 29'h050, 1'b0, 4'd8, swap_base + 3000 - lead, -2000, swap_base + 3000);
+  place_frame(50, 3, 29'h050, 1'b0, 4'd8, swap_base + 3000 - lead, 2000, swap_base + cycle + 3000);
+  place_frame(51, 4, 29'h051, 1'b0, 4'd8, swap_base + 10000 - lead, -2000, swap_base + 10000);
+  place_frame(51, 4, 29'h051, 1'b0, 4'd8, swap_base + 10000 - lead, 2000, swap_base + cycle + 10000);
+  place_frame(52, 5, 29'h053, 1'b0, 4'd8, swap_base + 117000 - lead, -2000, swap_base + 117000);
+  place_frame(52, 5, 29'h053, 1'b0, 4'd8, swap_base + 117000 - lead, 2000, swap_base + cycle + 117000);
 
   wait_until_ns(swap_base + 3 * cycle);
   sb.check_slots_until(swap_base + 2 * cycle + 50000);
+  check_placed("gate_swap");
   check_hold(0, base, swap_base + 2 * cycle + 100000);
 endtask

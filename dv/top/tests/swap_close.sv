@@ -13,7 +13,7 @@ task automatic test_swap_close();
   longint swap_base;
   longint adjusted;
   ref_stream entry;
-  $display("swap_close: a swap at 100 us into a class 7 window, with a full container due 5 us before it");
+  $display("swap_close: a swap at 100 us into a class 7 window, with a long container due 5 us before it");
   bring_up();
   watchdog_clocks = 6_000_000;
   sched_traffic(80, 1, 2'b01, 20.0);
@@ -22,6 +22,7 @@ task automatic test_swap_close();
   entry = make_stream(82, 2'b01);
   set_stream(82, entry);
   add_exact_rule(2, 1'b0, 29'h052, stream_action(81));
+  add_exact_rule(3, 1'b0, 29'h053, stream_action(81));
   add_exact_rule(4, 1'b0, 29'h054, stream_action(82));
   table_commit();
 
@@ -47,36 +48,53 @@ task automatic test_swap_close();
   arm_schedule(0, new_list, cycle, swap_base, lead, 4000, 2000, adjusted);
   if (adjusted != swap_base) error($sformatf("swap_close: base %0d ns adjusted to %0d ns", swap_base, adjusted));
 
-  // Fill stream 81 so that its slot 5 us before the swap carries a container that cannot end before it
-  wait_until_ns(swap_base - 5000 - lead - 30000);
-  $display("swap_close: handing over 24 long frames for the slot at %0d ns", swap_base - 5000);
-  for (int i = 0; i < 24; i++) begin
-    can_frame frame = make_can_frame(2, 29'h052, 1'b0, 1'b1, 4'd15);
-    u_can.bus[2].controller.on_receive(frame);
-    wait_ns(600);
+  // Stream 80's last old slot gets one frame 2 us inside its edge and one 2 us outside it, which must wait
+  // for the new calendar. Channel 5's masked rule maps the frames to stream 80.
+  place_frame(80, 5, 29'h050, 1'b0, 4'd8, swap_base - 50000 - lead, -2000, swap_base - 50000);
+  place_frame(80, 5, 29'h050, 1'b0, 4'd8, swap_base - 50000 - lead, 2000, swap_base + 30000);
+
+  // Give stream 81's slot 5 us before the swap a long container that cannot end before it. The 18 long
+  // frames and the short frame on channel 3 fill 1,388 of the 1,476 record bytes, so the short frame 2 us
+  // outside the edge would still fit. The six long frames after the edge go in the first new slot.
+  $display("swap_close: handing over 24 long frames around the edge of the slot at %0d ns", swap_base - 5000);
+  for (int i = 0; i < 18; i++) begin
+    place_frame(81, 2, 29'h052, 1'b1, 4'd15, swap_base - 5000 - lead, -2000 - 600 * (17 - i), swap_base - 5000);
+    if (i == 11) begin
+      // Stream 82 gets one short frame 2 us inside the edge of its slot 8 us before the swap
+      place_frame(82, 4, 29'h054, 1'b0, 4'd8, swap_base - 8000 - lead, -2000, swap_base - 8000);
+    end
+  end
+  place_frame(81, 3, 29'h053, 1'b0, 4'd8, swap_base - 5000 - lead, -1500, swap_base - 5000);
+  place_frame(82, 4, 29'h054, 1'b0, 4'd8, swap_base - 8000 - lead, 2000, swap_base + 20000);
+  place_frame(81, 3, 29'h053, 1'b0, 4'd8, swap_base - 5000 - lead, 2000, swap_base + 10000);
+  for (int i = 0; i < 6; i++) begin
+    place_frame(81, 2, 29'h052, 1'b1, 4'd15, swap_base - 5000 - lead, 2600 + 600 * i, swap_base + 10000);
   end
 
-  // Stream 82 gets one short frame for its slot 8 us before the swap, which fits
-  begin
-    can_frame frame = make_can_frame(4, 29'h054, 1'b0, 1'b0, 4'd8);
-    u_can.bus[4].controller.on_receive(frame);
-  end
+  // New side, 2 us on either side of the edge of each stream's first new slot. Stream 81's edge is the swap.
+  place_frame(81, 3, 29'h053, 1'b0, 4'd8, swap_base + 10000 - lead, -2000, swap_base + 10000);
+  place_frame(81, 3, 29'h053, 1'b0, 4'd8, swap_base + 10000 - lead, 2000, swap_base + cycle + 10000);
+  place_frame(82, 4, 29'h054, 1'b0, 4'd8, swap_base + 20000 - lead, -2000, swap_base + 20000);
+  place_frame(82, 4, 29'h054, 1'b0, 4'd8, swap_base + 20000 - lead, 2000, swap_base + cycle + 20000);
+  place_frame(80, 5, 29'h050, 1'b0, 4'd8, swap_base + 30000 - lead, -2000, swap_base + 30000);
+  place_frame(80, 5, 29'h050, 1'b0, 4'd8, swap_base + 30000 - lead, 2000, swap_base + cycle + 30000);
 
   wait_until_ns(swap_base + 2 * cycle + 50000);
   hold_flush(0);
   sb.check_slots_until(swap_base + cycle + 40000);
+  check_placed("swap_close");
   begin
     bit found = 1'b0;
     foreach (tx_frames[0][0][i]) begin
       kgw_tx_frame frame = tx_frames[0][0][i];
       if (frame.data.size() > 1000 && frame.offer_ns > swap_base - 8000 && frame.offer_ns < swap_base + 20000) begin
         found = 1'b1;
-        $display("swap_close: the full container of %0d bytes was offered at %0d ns, %0d ns after the swap",
+        $display("swap_close: the long container of %0d bytes was offered at %0d ns, %0d ns after the swap",
                  frame.data.size(), frame.offer_ns, frame.offer_ns - swap_base);
-        if (frame.offer_ns < swap_base + 10000) error("swap_close: full container offered before class 7 reopened");
+        if (frame.offer_ns < swap_base + 10000) error("swap_close: long container offered before class 7 reopened");
       end
     end
-    if (!found) error("swap_close: no full container near the swap");
+    if (!found) error("swap_close: no long container near the swap");
   end
   $display("swap_close: %0d offers and %0d guard bands checked, hold compared in %0d clocks", sb.offers_checked,
            sb.guard_checked, hold_compared[0]);
