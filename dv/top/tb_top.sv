@@ -1042,6 +1042,7 @@ module tb;
   `include "tests/host_stall.sv"
   `include "tests/host_reset.sv"
   `include "tests/commit_pause.sv"
+  `include "tests/latency_commit.sv"
   `include "tests/irq_sources.sv"
   `include "tests/gate_paths.sv"
 
@@ -1205,6 +1206,7 @@ module tb;
   `KGW_TEST(host_stall)
   `KGW_TEST(host_reset)
   `KGW_TEST(commit_pause)
+  `KGW_TEST(latency_commit)
   `KGW_TEST(irq_sources)
   `KGW_TEST(gate_paths)
 
