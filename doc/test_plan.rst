@@ -47,7 +47,15 @@ checker it belongs to.
        container whenever the selection has room for it (Slot calendar and
        packer, Calendars and cycle counters). ``check_slots_until`` also
        requires every slot due before a deadline to have been seen on every
-       port of its stream.
+       port of its stream. A copy that a time step takes out of its wait
+       (Egress scheduler, Time steps) must never be offered, unless its
+       head flit can have reached the egress after the step and passed the
+       tests given there. The scoreboard counts each such copy that is not
+       offered as dropped, and ``check_counters`` compares the count with
+       the port's ``DROP_TIME_STEP`` counter. A container offered after the
+       window that holds its container time is an error when the express
+       interface stood idle in that window for more than 8 clocks while the
+       frame could still have ended before the close.
    * - Receive model (``rx_model.sv``)
      - Every container the ports pass or discard, the FRER verdicts, the
        stream filters and meters, and every CAN egress handover with its
@@ -121,6 +129,13 @@ comparison is the check.
      - Scoreboard, receive model
      - Cases of the design review, which feed the cover points of
        ``review_cover``.
+   * - ``stale_dropped``, ``stale_started``, ``stale_passed``,
+       ``stale_offered``
+     - Scoreboard
+     - Copies that a time step took out of their wait, settled as dropped,
+       as started before the step, as passed by the tests of a late head
+       flit, or as offered against them. Each offer against them is already
+       an error, and the drops are compared with the counters.
    * - ``steps`` of the time output
      - Time tracker
      - Every step comes from a register write of the test, and the tests

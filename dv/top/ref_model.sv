@@ -47,7 +47,8 @@ package kgw_ref_pkg;
     DROP_OVERSIZE = 19,
     DROP_NO_HOST = 20,
     DROP_LATE = 21,
-    DROP_LAUNCH_RANGE = 22
+    DROP_LAUNCH_RANGE = 22,
+    DROP_TIME_STEP = 23
   } drop_reason_e;
 
   typedef enum int {
@@ -949,6 +950,7 @@ package kgw_ref_pkg;
   class ref_counters;
     longint stream_drops[int];
     longint channel_drops[int];
+    longint port_drops[int];
 
     function void count_channel(int channel, int reason);
       int key = channel * 64 + reason;
@@ -960,6 +962,17 @@ package kgw_ref_pkg;
       int key = stream * 64 + reason;
       if (!stream_drops.exists(key)) stream_drops[key] = 0;
       stream_drops[key]++;
+    endfunction
+
+    function void count_port(int port, int reason);
+      int key = port * 64 + reason;
+      if (!port_drops.exists(key)) port_drops[key] = 0;
+      port_drops[key]++;
+    endfunction
+
+    function longint port_count(int port, int reason);
+      int key = port * 64 + reason;
+      return port_drops.exists(key) ? port_drops[key] : 0;
     endfunction
 
     function longint channel_count(int channel, int reason);

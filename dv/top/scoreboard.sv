@@ -37,6 +37,18 @@ package kgw_scoreboard_pkg;
       ring[clock % TIME_RING] = linear_ns;
     endfunction
 
+    // A step of 2^31 ns or more looks like a step of another size on the 32-bit time output. The test that made
+    // it gives the time it set, and the clocks since the step move by the multiple of 2^32 ns that was hidden.
+    // Returns that multiple, which is 0 when the output showed the step as it was.
+    function longint fold_step(longint new_ns);
+      longint hidden = new_ns - ring[step_clock % TIME_RING];
+      if (hidden == 0) return 0;
+      for (longint k = step_clock; k <= clock; k++) ring[k % TIME_RING] += hidden;
+      linear_ns += hidden;
+      step_offset += hidden;
+      return hidden;
+    endfunction
+
     // Restart after a reset of the block, whose time starts again
     function void restart();
       started = 1'b0;
@@ -75,10 +87,25 @@ package kgw_scoreboard_pkg;
     longint       container_time;
     bit [15:0]    sequence_number;
     bit [1:0]     seen;
+    bit [1:0]     dropped;
     bit [1:0]     mask;
     bit [15:0]    seen_number[NUM_PORTS];
     ref_container copies[NUM_PORTS];
     ref_selection selection;
+  endclass
+
+  // Slot whose copies a time step takes out of their wait at the egress: one fired before the step whose
+  // copies had not started by the step's clock, or one fired late for a time that a forward step skipped.
+  // Either may also be sent when its head flit can have reached the egress after the step and passes the
+  // tests of Egress scheduler, Time steps.
+  class kgw_stale_slot;
+    int           stream;
+    longint       container_time;
+    longint       fire_ns;
+    longint       step_clock;
+    bit [1:0]     pending;
+    bit           may_send;
+    kgw_slot_record slot;
   endclass
 
   class kgw_scoreboard;
@@ -115,6 +142,15 @@ package kgw_scoreboard_pkg;
     // Firing times of slots that fired before a time step, moved into the current time line
     longint        stepped_fire_ns[string];
 
+    // Slots whose copies a time step takes out of their wait. The egress drops each such copy as
+    // DROP_TIME_STEP when it reaches the head of its class (Egress scheduler, Time steps), so none of them may
+    // be offered after the step unless its head can have passed the tests of a late head.
+    kgw_stale_slot stale[$];
+    int            stale_dropped[NUM_PORTS];
+    int            stale_started;
+    int            stale_passed;
+    int            stale_offered;
+
     // Slots that the test expects the egress to drop as oversize
     int            oversize_expected[NUM_STREAMS];
     bit            listed[NUM_STREAMS];
@@ -143,6 +179,7 @@ package kgw_scoreboard_pkg;
     int            guard_overruns;
     int            slots_missed;
     kgw_tx_frame   last_express[NUM_PORTS];
+    kgw_tx_frame   express_history[NUM_PORTS][$];
     ref_container  last_model[NUM_PORTS];
     ref_frame      forwarded[$];
     int            verbose = 1;
@@ -184,12 +221,14 @@ package kgw_scoreboard_pkg;
       late_from.delete();
       late_to.delete();
       stepped_fire_ns.delete();
+      stale.delete();
       foreach (calendars[p]) begin
         hole_from[p].delete();
         hole_to[p].delete();
         calendars[p].delete();
         schedules[p].delete();
         last_express[p] = null;
+        express_history[p].delete();
       end
       foreach (next_slot_ns[s]) begin
         next_slot_ns[s] = -1;
@@ -278,27 +317,158 @@ package kgw_scoreboard_pkg;
 
     // Queued frames are moved into the stepped time line, so that their linear ages stay monotonic ones. A slot
     // that fired before the step but whose container is still to be seen took its snapshot in the old time
-    // line, so its firing time is moved with the frames.
+    // line, so its firing time is moved with the frames. Its copies are held as stale until they are seen with
+    // an offer before the step's clock or are settled as dropped.
     function void time_step(longint old_ns, longint offset);
+      longint step_clock = time_track.step_clock;
+      longint new_ns = time_track.ring[step_clock % TIME_RING];
+      resolve_stale(-1, "", step_clock);
       for (int s = 0; s < NUM_STREAMS; s++) begin
         longint at = next_slot_ns[s];
+        bit moved = 1'b0;
         for (int count = 0; listed[s] && at >= 0 && count < 8; count++) begin
           string key = slot_key(s, at);
+          bit may_send;
           if (!stepped_fire_ns.exists(key)) begin
             if (fire_time(at) > old_ns) break;
             stepped_fire_ns[key] = fire_time(at);
           end
+          may_send = late_head_passes(at, stepped_fire_ns[key] + snapshot_delay_max_ns - old_ns, new_ns);
           stepped_fire_ns[key] += offset;
-          $display("scoreboard: stream %0d slot %0d ns fired before the step, its snapshot time moves to %0d ns", s,
-                   at, stepped_fire_ns[key]);
+          $display("scoreboard: stream %0d slot %0d ns fired before the step, its snapshot time moves to %0d ns%s", s,
+                   at, stepped_fire_ns[key], may_send ? ", and it may still be sent" : "");
+          add_stale(s, at, stepped_fire_ns[key], step_clock, packer.streams[s].port_mask, may_send, null);
+          moved = 1'b1;
           at = slot_after(s, at);
         end
+        if (moved) next_slot_ns[s] = at;
       end
+
+      // Slots with a copy seen before the step and another still to come
+      foreach (slots[key]) begin
+        kgw_slot_record slot = slots[key];
+        bit [1:0] left = slot.mask & ~(slot.seen | slot.dropped);
+        if (slot.seen != 2'b00 && left != 2'b00) begin
+          add_stale(slot.stream, slot.container_time, 0, step_clock, left, 1'b0, slot);
+        end
+      end
+
       foreach (packer.queue[q]) begin
         foreach (packer.queue[q][i]) begin
           packer.queue[q][i].handover_ns += offset;
           packer.queue[q][i].intake_ns += offset;
         end
+      end
+      foreach (last_express[p]) last_express[p] = null;
+    endfunction
+
+    function void add_stale(int stream, longint container_time, longint fire_ns, longint step_clock,
+                            bit [1:0] pending, bit may_send, kgw_slot_record slot);
+      kgw_stale_slot entry = new();
+      entry.stream = stream;
+      entry.container_time = container_time;
+      entry.fire_ns = fire_ns;
+      entry.step_clock = step_clock;
+      entry.pending = pending;
+      entry.may_send = may_send;
+      entry.slot = slot;
+      stale.push_back(entry);
+    endfunction
+
+    // A container whose head flit reaches the egress up to late_ns after a step, which is no time when it is 0
+    // or less, may pass the tests of a head accepted after the step: its container time is not before the
+    // stepped time and not more than PACKING_LEAD plus 4,096 ns ahead of the time of its head, in the 32-bit
+    // wrap-safe comparison. The head reaches the egress within snapshot_delay_max_ns of the firing.
+    function bit late_head_passes(longint container_time, longint late_ns, longint new_ns);
+      int ahead = int'(container_time[31:0] - new_ns[31:0]);
+      if (late_ns <= 0) return 1'b0;
+      return ahead >= 0 && longint'(ahead) <= packing_lead_at(container_time) + 4096 + late_ns;
+    endfunction
+
+    // Slots that fire late at the new time for the time a forward step within a cycle skipped. Those whose
+    // container time lies before the stepped time are dropped at the egress, because their heads reach it
+    // within PACKING_LEAD plus 4,096 ns of the step.
+    function void skipped_slots(longint new_ns);
+      longint step_clock = time_track.step_clock;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        longint at = next_slot_ns[s];
+        bit moved = 1'b0;
+        for (int count = 0; listed[s] && at >= 0 && at < new_ns && count < 64; count++) begin
+          $display("scoreboard: stream %0d slot %0d ns fires at the step to %0d ns and is dropped", s, at, new_ns);
+          add_stale(s, at, fire_time(at), step_clock, packer.streams[s].port_mask, 1'b0, null);
+          moved = 1'b1;
+          at = slot_after(s, at);
+        end
+        if (moved) next_slot_ns[s] = at;
+      end
+    endfunction
+
+    function int find_stale(string key);
+      foreach (stale[i]) if (slot_key(stale[i].stream, stale[i].container_time) == key) return i;
+      return -1;
+    endfunction
+
+    // Settle the stale copies of a stream, or of every stream for -1, as dropped at the head, in firing order,
+    // for the steps up to a clock and the slots before a key if one is given. A slot none of whose copies was
+    // seen is built all the same, so its selection takes the records that were certainly eligible at its firing.
+    function void resolve_stale(int stream, string until_key, longint by_clock);
+      kgw_stale_slot kept[$];
+      bit stop = 1'b0;
+      foreach (stale[i]) begin
+        kgw_stale_slot entry = stale[i];
+        string key = slot_key(entry.stream, entry.container_time);
+        if (stop || (stream >= 0 && entry.stream != stream) || entry.step_clock > by_clock) begin
+          kept.push_back(entry);
+          continue;
+        end
+        if (key == until_key) begin
+          stop = 1'b1;
+          kept.push_back(entry);
+          continue;
+        end
+        if (entry.pending == 2'b00) continue;
+        if (entry.slot == null) stale_selection(entry);
+        else entry.slot.dropped |= entry.pending;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (!entry.pending[p]) continue;
+          counters.count_port(p, DROP_TIME_STEP);
+          stale_dropped[p]++;
+          $display("scoreboard: stream %0d slot %0d ns, taken out of its wait by the step in clock %0d, dropped on port %0d",
+                   entry.stream, entry.container_time, entry.step_clock, p);
+        end
+        stepped_fire_ns.delete(key);
+      end
+      stale = kept;
+    endfunction
+
+    // Selection of a slot whose container is dropped unseen. A record handed over too close to the firing may
+    // or may not be in it, and nothing shows which, so the test must keep its frames away from such a slot.
+    function void stale_selection(kgw_stale_slot entry);
+      int eligible[NUM_CAN];
+      int unsure = 0;
+      int s = entry.stream;
+      ref_selection selection;
+      for (int c = 0; c < NUM_CAN; c++) begin
+        eligible[c] = 0;
+        foreach (packer.queue[s * NUM_CAN + c][i]) begin
+          ref_frame frame = packer.queue[s * NUM_CAN + c][i];
+          if (frame.handover_ns + intake_max_ns <= entry.fire_ns) eligible[c] = i + 1;
+          else if (frame.handover_ns <= entry.fire_ns + snapshot_delay_max_ns) unsure++;
+        end
+      end
+      selection = packer.select(s, entry.fire_ns, eligible);
+      foreach (selection.expired[i]) begin
+        counters.count_stream(s, DROP_EXPIRED);
+        counters.count_channel(selection.expired[i].channel, DROP_EXPIRED);
+      end
+      void'(sequencer.take(s));
+      containers_built[s]++;
+      if (selection.taken.size() == 0) empty_built[s]++;
+      $display("scoreboard: stream %0d slot %0d ns, %0d records, dropped at the step and never offered", s,
+               entry.container_time, selection.taken.size());
+      if (unsure > 0) begin
+        error($sformatf("stream %0d slot %0d ns is dropped after a step with %0d records handed over too close to its firing to tell whether it took them",
+                        s, entry.container_time, unsure));
       end
     endfunction
 
@@ -329,11 +499,19 @@ package kgw_scoreboard_pkg;
       if (new_ns > old_ns) begin
         hole_from[port].push_back(old_ns + lead + 1);
         hole_to[port].push_back(first_start);
+      end else begin
+        longint passed = last_fired(port, old_ns);
+        if (passed > old_ns) begin
+          hole_from[port].push_back(old_ns + 1);
+          hole_to[port].push_back(passed + 1);
+          $display("scoreboard: port %0d passes over the slots after %0d ns up to %0d ns, which fired before the step",
+                   port, old_ns, passed);
+        end
       end
       begin
-        string stale[$];
-        foreach (slots[key]) if (slots[key].container_time >= first_start) stale.push_back(key);
-        foreach (stale[i]) slots.delete(stale[i]);
+        string forgotten[$];
+        foreach (slots[key]) if (slots[key].container_time >= first_start) forgotten.push_back(key);
+        foreach (forgotten[i]) slots.delete(forgotten[i]);
       end
       foreach (calendar.stream[i]) begin
         int s = calendar.stream[i];
@@ -342,6 +520,24 @@ package kgw_scoreboard_pkg;
         end
       end
       $display("scoreboard: port %0d restarts at the cycle starting %0d ns", port, first_start);
+    endfunction
+
+    // Container time of the last slot of a port that fired by a time, or -1
+    function longint last_fired(int port, longint time_ns);
+      longint latest = -1;
+      foreach (calendars[port][e]) begin
+        ref_calendar calendar = calendars[port][e];
+        longint lead = firing_lead(calendar.lead);
+        longint from_ns = time_ns - calendar.cycle_time;
+        longint to_ns = time_ns + lead + 1;
+        ref_slot found[$];
+        if (from_ns < calendar.from_ns) from_ns = calendar.from_ns;
+        if (to_ns > epoch_end(calendars[port], e)) to_ns = epoch_end(calendars[port], e);
+        if (from_ns >= to_ns) continue;
+        calendar.slots(from_ns, to_ns, found);
+        foreach (found[i]) if (found[i].fire_ns <= time_ns && found[i].container_time > latest) latest = found[i].container_time;
+      end
+      return latest;
     endfunction
 
     // A restart finds the cycle in force again as base + n x cycle_time of the schedule in force before the
@@ -388,6 +584,15 @@ package kgw_scoreboard_pkg;
       next_slot_ns[stream] = slot_after(stream, container_time);
       $display("scoreboard: stream %0d slot %0d ns, %0d records, %0d bytes, expected dropped as oversize", stream,
                container_time, selection.taken.size(), 40 + selection.record_bytes);
+    endfunction
+
+    // Packing lead of the calendar in force for a container time
+    function longint packing_lead_at(longint container_time);
+      longint lead = lead_ns;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        foreach (calendars[p][e]) if (calendars[p][e].from_ns <= container_time) lead = calendars[p][e].lead;
+      end
+      return lead;
     endfunction
 
     // Firing lead of the calendar in force for a container time
@@ -538,6 +743,8 @@ package kgw_scoreboard_pkg;
       string key;
       string problem;
       last_model[frame.port] = null;
+      express_history[frame.port].push_back(frame);
+      if (express_history[frame.port].size() > 64) void'(express_history[frame.port].pop_front());
       if (!seen.parse(frame.data)) begin
         error($sformatf("port %0d sent a frame of %0d bytes that is no container", frame.port, frame.data.size()));
         return;
@@ -547,6 +754,8 @@ package kgw_scoreboard_pkg;
       if (!seen.parse_records(problem)) error($sformatf("port %0d container of stream %0d: %s", frame.port,
                                                          seen.stream, problem));
       key = slot_key(seen.stream, seen.container_time);
+      if (stale_copy(seen, frame, key)) return;
+      resolve_stale(seen.stream, "", frame.offer_clock);
       if (!slots.exists(key)) begin
         if (!open_slot(seen, frame, key)) return;
       end
@@ -560,8 +769,43 @@ package kgw_scoreboard_pkg;
       last_express[frame.port] = frame;
     endfunction
 
-    // Check that the first copy of a slot is the next one due, and predict the container
-    function bit open_slot(ref_container seen, kgw_tx_frame frame, string key);
+    // A copy of a slot fired before a time step is sent only if it started before the step's clock. One offered
+    // later is an error, unless it is a slot of the new time with the same container time, which comes after
+    // the stale one is settled. Returns 1 when the copy was taken as a stale one.
+    function bit stale_copy(ref_container seen, kgw_tx_frame frame, string key);
+      int at = find_stale(key);
+      kgw_stale_slot entry;
+      bit started;
+      int p = frame.port;
+      if (at < 0) return 1'b0;
+      entry = stale[at];
+      started = frame.offer_clock < entry.step_clock;
+      if (!entry.pending[p] || (!started && seen.container_time == next_slot_ns[seen.stream])) return 1'b0;
+      resolve_stale(seen.stream, key, frame.offer_clock);
+      entry.pending[p] = 1'b0;
+      if (started) begin
+        stale_started++;
+      end else if (entry.may_send) begin
+        stale_passed++;
+      end else begin
+        stale_offered++;
+        error($sformatf("port %0d container of stream %0d, time %0d ns, taken out of its wait by the time step in clock %0d, offered at %0d ns after it, when it must be dropped",
+                        p, seen.stream, seen.container_time, entry.step_clock, frame.offer_ns));
+      end
+      if (entry.slot == null) begin
+        if (!open_slot(seen, frame, key, 1'b1)) return 1'b1;
+        entry.slot = slots[key];
+      end
+      check_copy(entry.slot, seen, frame);
+      entry.slot.seen_number[p] = seen.sequence_number;
+      if (!started && entry.may_send) check_offer(entry.slot, frame);
+      last_express[p] = frame;
+      return 1'b1;
+    endfunction
+
+    // Check that the first copy of a slot is the next one due, and predict the container. The copy of a slot
+    // fired before a time step is not the next one due in the new time, and leaves that unchanged.
+    function bit open_slot(ref_container seen, kgw_tx_frame frame, string key, bit stale_slot = 1'b0);
       kgw_slot_record slot = new();
       int eligible[NUM_CAN];
       int uncertain;
@@ -576,7 +820,7 @@ package kgw_scoreboard_pkg;
         error($sformatf("container for stream %0d, which no calendar lists", s));
         return 1'b0;
       end
-      if (next_slot_ns[s] >= 0 && seen.container_time != next_slot_ns[s]) begin
+      if (!stale_slot && next_slot_ns[s] >= 0 && seen.container_time != next_slot_ns[s]) begin
         if (seen.container_time > next_slot_ns[s]) begin
           slots_missed++;
           error($sformatf("stream %0d missed its slot at %0d ns, next container has time %0d ns", s,
@@ -587,7 +831,7 @@ package kgw_scoreboard_pkg;
           return 1'b0;
         end
       end
-      next_slot_ns[s] = slot_after(s, seen.container_time);
+      if (!stale_slot) next_slot_ns[s] = slot_after(s, seen.container_time);
 
       eligible_counts(s, fire_ns, seen, eligible, uncertain);
       ambiguous_taken += uncertain;
@@ -710,6 +954,23 @@ package kgw_scoreboard_pkg;
         return;
       end
 
+      // An offer after the window that holds the container time, or that opens next after it, is late if the
+      // express interface stood idle there for longer than the offer limit while the frame could still end in
+      // time
+      begin
+        longint own_open;
+        longint own_close;
+        longint idle_ns;
+        if (own_window(p, tc, slot.container_time, own_open, own_close) && frame.offer_ns >= own_close) begin
+          idle_ns = lane_idle(p, (slot.container_time > own_open) ? slot.container_time : own_open,
+                              own_close - wire_ns(frame.data.size(), byte_time), frame.offer_clock);
+          if (idle_ns >= 0) begin
+            error($sformatf("port %0d container of stream %0d, time %0d ns, offered at %0d ns after its window %0d to %0d ns, where the express interface stood idle from %0d ns",
+                            p, slot.stream, slot.container_time, frame.offer_ns, own_open, own_close, idle_ns));
+          end
+        end
+      end
+
       // Count an offer before the container time, and one that waited while built in an earlier window
       begin
         longint build_ns = slot.container_time - firing_lead_at(slot.container_time);
@@ -780,6 +1041,42 @@ package kgw_scoreboard_pkg;
       end
     endfunction
 
+    // Window of class tc that holds a time, or else the next one to open after it
+    function bit own_window(int port, int tc, longint time_ns, output longint open_ns, output longint close_ns);
+      gate_span_t spans_list[$];
+      ref_schedule schedule = schedule_at(port, time_ns);
+      if (window_at(port, tc, time_ns, open_ns, close_ns)) return 1'b1;
+      if (schedule == null) return 1'b0;
+      port_spans(port, time_ns, time_ns + 2 * schedule.cycle_time, spans_list);
+      foreach (spans_list[i]) begin
+        if (spans_list[i].start_ns >= time_ns && spans_list[i].gates[tc]) begin
+          return window_at(port, tc, spans_list[i].start_ns, open_ns, close_ns);
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // First time from from_ns up to latest_ns at which a port's express interface stood idle for more than the
+    // offer limit before a clock, or -1. Only clocks in the time line since the last backward step and still
+    // in the time ring are judged.
+    function longint lane_idle(int port, longint from_ns, longint latest_ns, longint before_clock);
+      longint cursor = time_track.first_clock_at(from_ns);
+      if (cursor < 0 || latest_ns < from_ns || time_track.clock - cursor >= TIME_RING - 2) return -1;
+      foreach (express_history[port][i]) begin
+        kgw_tx_frame seen = express_history[port][i];
+        if (seen.last_clock < cursor) continue;
+        if (seen.offer_clock >= before_clock) break;
+        if (seen.offer_clock - cursor > offer_limit_clocks && time_track.ring[cursor % TIME_RING] <= latest_ns) begin
+          return time_track.ring[cursor % TIME_RING];
+        end
+        cursor = seen.last_clock + 1;
+      end
+      if (before_clock - cursor > offer_limit_clocks && time_track.ring[cursor % TIME_RING] <= latest_ns) begin
+        return time_track.ring[cursor % TIME_RING];
+      end
+      return -1;
+    endfunction
+
     // A gate-list swap of a port takes effect at this time
     function bit swap_at(int port, longint time_ns);
       foreach (schedules[port][i]) if (i > 0 && schedules[port][i].from_ns == time_ns) return 1'b1;
@@ -805,7 +1102,7 @@ package kgw_scoreboard_pkg;
       end
       foreach (slots[key]) begin
         kgw_slot_record slot = slots[key];
-        if (slot.seen != slot.mask && slot.container_time < deadline_ns) begin
+        if ((slot.seen | slot.dropped) != slot.mask && slot.container_time < deadline_ns) begin
           slots_missed++;
           error($sformatf("stream %0d slot %0d ns: copies seen on ports %b, mask %b", slot.stream,
                           slot.container_time, slot.seen, slot.mask));
@@ -846,6 +1143,8 @@ package kgw_scoreboard_pkg;
                certain_taken, ambiguous_taken);
       $display("scoreboard: %0d slots missed, %0d of %0d guard bands overrun", slots_missed, guard_overruns,
                guard_checked);
+      $display("scoreboard: copies taken out of their wait by a time step: %0d and %0d dropped, %0d started before it, %0d passed its tests, %0d offered against them",
+               stale_dropped[0], stale_dropped[1], stale_started, stale_passed, stale_offered);
     endfunction
   endclass
 

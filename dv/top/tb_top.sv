@@ -889,6 +889,9 @@ module tb;
   task automatic check_counters(int streams[$]);
     int reasons[$] = '{DROP_NO_RULE, DROP_MALFORMED, DROP_POLICED, DROP_NO_BUFFER, DROP_CONGESTED, DROP_EXPIRED};
     bit [31:0] value;
+
+    // Settle the containers that time steps took out of their wait, once every copy in flight has ended
+    sb.resolve_stale(-1, "", time_track.clock - 5000);
     for (int c = 0; c < CHANNELS; c++) begin
       foreach (reasons[r]) begin
         read_counter(STAT_SET_CHANNEL, c, reasons[r], value);
@@ -927,7 +930,16 @@ module tb;
         end
       end
     end
-    $display("tb: drop and container counters compared for %0d channels and %0d streams", CHANNELS, streams.size());
+
+    for (int p = 0; p < PORTS; p++) begin
+      read_counter(STAT_SET_PORT, p, DROP_TIME_STEP, value);
+      if (value != sb.counters.port_count(p, DROP_TIME_STEP)) begin
+        error($sformatf("port %0d time step drop counter is %0d, model %0d", p, value,
+                        sb.counters.port_count(p, DROP_TIME_STEP)));
+      end
+    end
+    $display("tb: drop and container counters compared for %0d channels, %0d streams and %0d ports", CHANNELS,
+             streams.size(), PORTS);
   endtask
 
   // Frames of the listed streams still queued long after their handover

@@ -283,6 +283,7 @@ task automatic follow_step(longint offset_ns, output longint old_ns, output long
       gate_span_t skipped[$];
       sb.port_spans(p, old_ns, new_ns, skipped);
       sb.late_slots(old_ns + 1, new_ns);
+      sb.skipped_slots(new_ns);
       hold_skip_from.push_back(step_clock);
       hold_skip_to.push_back(step_clock + 3 * skipped.size() + 6);
     end
