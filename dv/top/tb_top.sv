@@ -1016,6 +1016,8 @@ module tb;
   `include "tests/restart_before_base.sv"
   `include "tests/hold_after_restart.sv"
   `include "tests/hold_first_entry.sv"
+  `include "tests/queued_steps.sv"
+  `include "tests/hold_early_restart.sv"
   `include "tests/local_forward.sv"
   `include "tests/egress_store_full.sv"
   `include "tests/babble_forward.sv"
@@ -1188,6 +1190,10 @@ module tb;
   `KGW_TEST(restart_before_base)
   `KGW_TEST(hold_after_restart)
   `KGW_TEST(hold_first_entry)
+  `KGW_TEST(step_back_queued)
+  `KGW_TEST(set_ahead_queued)
+  `KGW_TEST(step_ahead_queued)
+  `KGW_TEST(hold_early_restart)
   `KGW_TEST(local_forward)
   `KGW_TEST(egress_store_full)
   `KGW_TEST(babble_forward)

@@ -128,7 +128,7 @@ endtask
 // the adjusted base time compared with the rule of the egress scheduler chapter
 task automatic arm_schedule(int port, ref_gate_entry entries[$], longint cycle_time, longint base_time,
                             longint lead, longint hold_advance, longint release_advance, output longint adjusted,
-                            input longint arm_at_ns = -1);
+                            input longint arm_at_ns = -1, input bit arm_step = 1'b0);
   bit [31:0] status;
   bit [31:0] low;
   bit [31:0] high;
@@ -154,6 +154,9 @@ task automatic arm_schedule(int port, ref_gate_entry entries[$], longint cycle_t
                                                           time_track.linear_ns));
     wait_until_ns(arm_at_ns);
   end
+
+  // Arm the time step written beforehand just ahead of the change, when asked
+  if (arm_step) reg_write(WINDOW_TIME, TIME_COMMAND / 4, TIME_COMMAND_ARM);
   before_ns = time_track.linear_ns;
   reg_write(WINDOW_EGRESS[port], EGRESS_CONFIG_CHANGE, 32'h1);
   after_ns = time_track.linear_ns + 6;
@@ -214,27 +217,20 @@ task automatic timed_commit(int writes, int can_writes, output int pause);
   if (pause < 3 * writes + 2) error($sformatf("commit of %0d writes reports a pause of %0d clocks", writes, pause));
 endtask
 
-// Arm a time step at a target time and follow it in the model. Returns the time before and after the step.
-task automatic step_time(longint target_ns, longint offset_ns, output longint old_ns, output longint new_ns);
+// Target and offset of an armed step, written ahead of the command
+task automatic step_registers(longint target_ns, longint offset_ns);
   longint magnitude = (offset_ns < 0) ? -offset_ns : offset_ns;
-  int steps_before = time_track.steps;
-  bit [31:0] status;
-  bit [31:0] restarts_before[PORTS];
-  bit [31:0] nanos;
-  for (int p = 0; p < PORTS; p++) reg_read(WINDOW_EGRESS[p], EGRESS_RESTART_COUNT, restarts_before[p]);
-  nanos = 32'(magnitude % 1_000_000_000);
+  bit [31:0] nanos = 32'(magnitude % 1_000_000_000);
   nanos[31] = (offset_ns < 0);
   reg_write(WINDOW_TIME, TIME_STEP_TARGET_LOW / 4, target_ns[31:0]);
   reg_write(WINDOW_TIME, TIME_STEP_TARGET_HIGH / 4, target_ns[63:32]);
   reg_write(WINDOW_TIME, TIME_STEP_SECONDS / 4, 32'(magnitude / 1_000_000_000));
   reg_write(WINDOW_TIME, TIME_STEP_NANOS / 4, nanos);
-  reg_write(WINDOW_TIME, TIME_COMMAND / 4, TIME_COMMAND_ARM);
-  repeat (40) @(posedge clk);
-  reg_read(WINDOW_TIME, TIME_STATUS / 4, status);
-  if (!status[2] && time_track.steps == steps_before) error($sformatf("time step not armed, status 0x%0h", status));
-  $display("tb: time step of %0d ns armed for %0d ns", offset_ns, target_ns);
+endtask
 
-  // Wait for the step on the time output
+// Wait for an armed step on the time output, up to 1 us past its target, and follow it in the models
+task automatic step_seen(longint target_ns, longint offset_ns, int steps_before, output longint old_ns,
+                         output longint new_ns);
   while (time_track.steps == steps_before) begin
     @(posedge clk);
     if (time_track.steps == steps_before && time_track.linear_ns > target_ns + 1000) begin
@@ -246,6 +242,22 @@ task automatic step_time(longint target_ns, longint offset_ns, output longint ol
   if (old_ns >= target_ns || old_ns + 3 < target_ns) begin
     error($sformatf("time step applied after %0d ns, target %0d ns", old_ns, target_ns));
   end
+endtask
+
+// Arm a time step at a target time and follow it in the model. Returns the time before and after the step.
+task automatic step_time(longint target_ns, longint offset_ns, output longint old_ns, output longint new_ns);
+  longint magnitude = (offset_ns < 0) ? -offset_ns : offset_ns;
+  int steps_before = time_track.steps;
+  bit [31:0] status;
+  bit [31:0] restarts_before[PORTS];
+  for (int p = 0; p < PORTS; p++) reg_read(WINDOW_EGRESS[p], EGRESS_RESTART_COUNT, restarts_before[p]);
+  step_registers(target_ns, offset_ns);
+  reg_write(WINDOW_TIME, TIME_COMMAND / 4, TIME_COMMAND_ARM);
+  repeat (40) @(posedge clk);
+  reg_read(WINDOW_TIME, TIME_STATUS / 4, status);
+  if (!status[2] && time_track.steps == steps_before) error($sformatf("time step not armed, status 0x%0h", status));
+  $display("tb: time step of %0d ns armed for %0d ns", offset_ns, target_ns);
+  step_seen(target_ns, offset_ns, steps_before, old_ns, new_ns);
   repeat (200) @(posedge clk);
   check_restarts(restarts_before, magnitude);
 endtask

@@ -37,7 +37,8 @@ task automatic test_time_back_cycle();
     wait_ns(600);
   end
 
-  // Step back from 13 us into the cycle, when the container of 20 us waits for its window
+  // Step back from 13 us into the cycle, when the container of 20 us waits for its window. The egress drops
+  // that container, and the packer passes over its slot when the time comes round again.
   step_time(start + 13000, -(cycle + 5000), old_ns, new_ns);
   restart_start = cycle_start_at(base, cycle, new_ns + firing_lead(lead) + cycle - 1);
   $display("time_back_cycle: cycles continue at %0d ns in the new time", restart_start);
@@ -62,7 +63,8 @@ task automatic test_time_back_cycle();
   end
   $display("time_back_cycle: %0d containers of stream 93 with time %0d ns, %0d containers, %0d offers checked",
            copies, start + 20000, sb.containers_seen[0], sb.offers_checked);
-  if (copies != 1) error($sformatf("time_back_cycle: %0d containers for the slot of stream 93 at %0d ns, expected 1",
+  if (copies != 0) error($sformatf("time_back_cycle: %0d containers for the slot of stream 93 at %0d ns, expected none",
                                    copies, start + 20000));
+  queued_dropped("time_back_cycle", 1);
   check_counters(streams);
 endtask
