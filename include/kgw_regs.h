@@ -189,6 +189,7 @@
 #define KGW_DROP_NO_HOST             20u
 #define KGW_DROP_LATE                21u
 #define KGW_DROP_LAUNCH_RANGE        22u
+#define KGW_DROP_TIME_STEP           23u
 
 /* Event counters */
 #define KGW_STAT_FRAMES_IN           32u

@@ -125,6 +125,7 @@ module kgw_egress_sched
   logic pop_done;
   logic [TC_W-1:0] pop_done_tc;
   frame_desc_t pop_desc;
+  logic pop_stale;
   logic [NUM_TC-1:0][SLOT_W:0] queue_count;
   logic [NUM_TC-1:0] count_empty;
   logic [SLOT_W:0] slots_in_use;
@@ -138,6 +139,7 @@ module kgw_egress_sched
   logic [NUM_TC-1:0] fresh;
   logic [NUM_TC-1:0] queue_empty;
   frame_desc_t [NUM_TC-1:0] staged_desc;
+  logic [NUM_TC-1:0] staged_stale;
   logic [NUM_TC-1:0][CELL_BITS-1:0] staged_cell;
   cell_t [NUM_TC-1:0] staged_next;
   logic [NUM_TC-1:0][7:0] staged_cells;
@@ -396,6 +398,9 @@ module kgw_egress_sched
     .clk(clk),
     .rst_n(rst_n),
     .operational(operational),
+    .now(now),
+    .step_valid(time_bus.step_valid),
+    .packing_lead(packing_lead),
     .in_valid(fabric_in.valid),
     .in_ready(fabric_in.ready),
     .in_flit(fabric_in.flit),
@@ -418,6 +423,7 @@ module kgw_egress_sched
     .pop_done(pop_done),
     .pop_done_tc(pop_done_tc),
     .pop_desc(pop_desc),
+    .pop_stale(pop_stale),
     .queue_count(queue_count),
     .count_empty(count_empty),
     .slots_in_use(slots_in_use)
@@ -436,6 +442,8 @@ module kgw_egress_sched
     .pop_done(pop_done),
     .pop_done_tc(pop_done_tc),
     .pop_desc(pop_desc),
+    .pop_stale(pop_stale),
+    .step_valid(time_bus.step_valid),
     .read_valid(stage_read_valid),
     .read_handle(stage_read_handle),
     .read_tc(stage_read_tc),
@@ -453,6 +461,7 @@ module kgw_egress_sched
     .fresh(fresh),
     .occupied(stage_occupied),
     .staged_desc(staged_desc),
+    .staged_stale(staged_stale),
     .staged_cell(staged_cell),
     .staged_next(staged_next),
     .staged_cells(staged_cells),
@@ -482,6 +491,7 @@ module kgw_egress_sched
     .fresh(fresh),
     .queue_empty(queue_empty),
     .staged_desc(staged_desc),
+    .staged_stale(staged_stale),
     .wire_time(wire_time),
     .window_check(window_check),
     .window_limit(window_limit),

@@ -29,6 +29,8 @@ module kgw_egress_sched_chk
   input logic [NUM_TC-1:0] close_infinite,
   input logic [NUM_TC-1:0][31:0] wire_time,
   input logic [NUM_TC-1:0] express_mask,
+  input frame_desc_t [NUM_TC-1:0] staged_desc,
+  input logic [NUM_TC-1:0] staged_stale,
 
   input logic running,
   input logic change_armed,
@@ -98,6 +100,12 @@ module kgw_egress_sched_chk
     start_express |-> close_infinite[chosen_tc] || time_reached(close_time[chosen_tc], now + wire_time[chosen_tc]));
   a_preempt_open: assert property (@(posedge clk) disable iff (!rst_n) start_preempt |-> gate_state[chosen_tc] && !express_mask[chosen_tc]);
   a_one_start: assert property (@(posedge clk) disable iff (!rst_n) !(start_express && start_preempt));
+
+  // A container queued across a time step never starts
+  a_stale_never_starts: assert property (@(posedge clk) disable iff (!rst_n)
+    start_express || start_preempt |-> !staged_stale[chosen_tc] || staged_desc[chosen_tc].from_host);
+  c_stale_dropped: cover property (@(posedge clk) disable iff (!rst_n)
+    stat_valid && stat_ready && stat_event.counter == STAT_COUNTER_W'(DROP_TIME_STEP));
 
   // An express frame ends before its gate closes. The gate falls two clocks after its close
   // is reached, so the end of each class's last frame is compared with the time of two clocks
@@ -334,6 +342,8 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .close_infinite(close_infinite),
   .wire_time(wire_time),
   .express_mask(u_select.express_mask),
+  .staged_desc(staged_desc),
+  .staged_stale(staged_stale),
   .running(running),
   .change_armed(change_armed),
   .hold_request(hold_request),

@@ -9,6 +9,9 @@ module kgw_egress_sched_queues
   input logic clk,
   input logic rst_n,
   input logic operational,
+  input time_t now,
+  input logic step_valid,
+  input time_t packing_lead,
 
   input logic [NUM_VCS-1:0] in_valid,
   output logic [NUM_VCS-1:0] in_ready,
@@ -37,11 +40,15 @@ module kgw_egress_sched_queues
   output logic pop_done,
   output logic [TC_W-1:0] pop_done_tc,
   output frame_desc_t pop_desc,
+  output logic pop_stale,
 
   output logic [NUM_TC-1:0][SLOT_W:0] queue_count,
   output logic [NUM_TC-1:0] count_empty,
   output logic [SLOT_W:0] slots_in_use
 );
+
+  // A container build beyond the packing lead, as in the margin of an armed change
+  localparam int unsigned STEP_MARGIN_NS = 4096;
 
   // Lane state, one frame per virtual channel (lane_active is read only by the checker)
   // verilator lint_off UNUSEDSIGNAL
@@ -99,6 +106,21 @@ module kgw_egress_sched_queues
   slot_t link_write_target;
   logic link_bypass;
   slot_t link_bypass_slot;
+
+  logic allocate;
+  logic [NUM_SLOTS-1:0] stale;
+  logic [TIME_W:0] stale_margin;
+  time_t step_time;
+  time_t window_end;
+  logic window_active;
+  time_t step_reference;
+  time_t [NUM_VCS-1:0] lane_ahead;
+  time_t [NUM_VCS-1:0] lane_since;
+  logic check_valid;
+  slot_t check_slot;
+  time_t check_ahead;
+  logic check_before;
+  logic check_stale;
 
   // Hand out never-used slots first, then recycled ones
   assign slot_available = fresh_next != (SLOT_W+1)'(NUM_SLOTS) || recycle_out_valid;
@@ -188,6 +210,9 @@ module kgw_egress_sched_queues
     end
   end
 
+  // Take a descriptor slot for every head that is not dropped at entry
+  assign allocate = take_any && flit.head && !head_oversize;
+
   // Enqueue target
   assign enqueue_tc = flit_tc;
   assign enqueue_slot = flit.head ? slot_offered : lane_slot[lane];
@@ -213,7 +238,7 @@ module kgw_egress_sched_queues
     .rd_en(pop_accept),
     .rd_addr(queue_head[pop_tc]),
     .rd_data(desc_read),
-    .wr_en(take_any && flit.head && !head_oversize),
+    .wr_en(allocate),
     .wr_addr(slot_offered),
     .wr_data(desc_write)
   );
@@ -358,11 +383,76 @@ module kgw_egress_sched_queues
       queue_head[pop_in_flight_tc] <= next_head;
       pop_done_tc <= pop_in_flight_tc;
       pop_desc <= desc_read;
+      pop_stale <= stale[pop_slot] || step_valid;
     end
     if (enqueue) begin
       queue_tail[enqueue_tc] <= enqueue_slot;
       if (queue_empty[enqueue_tc]) begin
         queue_head[enqueue_tc] <= enqueue_slot;
+      end
+    end
+  end
+
+  // Open the judging window at each step, until linear time passes the step by the margin
+  always_ff @(posedge clk) begin
+    stale_margin <= {1'b0, packing_lead} + (TIME_W + 1)'(STEP_MARGIN_NS);
+    if (step_valid) begin
+      step_time <= now;
+      window_end <= now + stale_margin[TIME_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_active <= 1'b0;
+    end else begin
+      window_active <= step_valid || (window_active && !time_reached(now, window_end));
+    end
+  end
+
+  // Measure each lane's container time from now and from the step, ahead of the lane choice. A head
+  // taken in the step clock is measured from the stepped time itself.
+  assign step_reference = step_valid ? now : step_time;
+
+  always_comb begin
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      lane_ahead[vc] = lane_desc[vc].container_time - now;
+      lane_since[vc] = lane_desc[vc].container_time - step_reference;
+    end
+  end
+
+  // Judge a container head taken in the window a clock later. Its slot is popped in the clock
+  // after the tail at the earliest and its mark read a clock after the pop, when this write is in.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+    end else begin
+      check_valid <= allocate && !head_desc.from_host;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (allocate) begin
+      check_slot <= slot_offered;
+      check_ahead <= lane_ahead[lane];
+      check_before <= lane_since[lane][TIME_W-1];
+    end
+  end
+
+  assign check_stale = check_valid && window_active
+    && ((!check_ahead[TIME_W-1] && {1'b0, check_ahead} > stale_margin) || check_before);
+
+  // Mark every slot at a step, and clear a slot when it is handed out again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (allocate && slot_offered == SLOT_W'(slot)) begin
+          stale[slot] <= 1'b0;
+        end else if (step_valid || (check_stale && check_slot == SLOT_W'(slot))) begin
+          stale[slot] <= 1'b1;
+        end
       end
     end
   end
@@ -376,9 +466,8 @@ module kgw_egress_sched_queues
   // Descriptor fields this unit does not use
   assign unused_fields = ^{flit.endpoint, head_desc.reserved, head_desc.reserved_low, lane_desc[0].reserved,
                            lane_desc[0].reserved_low, lane_desc[0].from_host, lane_desc[0].timestamp_request,
-                           lane_desc[0].timestamp_tag, lane_desc[0].stream, lane_desc[0].container_time,
-                           lane_desc[1].reserved, lane_desc[1].reserved_low, lane_desc[1].from_host,
-                           lane_desc[1].timestamp_request, lane_desc[1].timestamp_tag, lane_desc[1].stream,
-                           lane_desc[1].container_time};
+                           lane_desc[0].timestamp_tag, lane_desc[0].stream, lane_desc[1].reserved,
+                           lane_desc[1].reserved_low, lane_desc[1].from_host, lane_desc[1].timestamp_request,
+                           lane_desc[1].timestamp_tag, lane_desc[1].stream};
 
 endmodule

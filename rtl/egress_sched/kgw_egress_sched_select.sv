@@ -20,6 +20,7 @@ module kgw_egress_sched_select
   input logic [NUM_TC-1:0] fresh,
   input logic [NUM_TC-1:0] queue_empty,
   input frame_desc_t [NUM_TC-1:0] staged_desc,
+  input logic [NUM_TC-1:0] staged_stale,
   input logic [NUM_TC-1:0][31:0] wire_time,
   input logic [NUM_TC-1:0] window_check,
   input logic [NUM_TC-1:0][31:0] window_limit,
@@ -57,6 +58,7 @@ module kgw_egress_sched_select
 
   logic [NUM_TC-1:0] oversize;
   logic [NUM_TC-1:0] window_over;
+  logic [NUM_TC-1:0] stale;
   logic [NUM_TC-1:0] eligible;
   logic [NUM_TC-1:0] strict_mask;
   logic [NUM_TC-1:0] express_mask;
@@ -161,7 +163,9 @@ module kgw_egress_sched_select
   always_comb begin
     for (int tc = 0; tc < NUM_TC; tc++) begin
       oversize[tc] = staged_desc[tc].length > tc_config[tc].max_length || window_over[tc];
-      eligible[tc] = fresh[tc] && !oversize[tc] && gate_state[tc] && due[tc] && band_ok[tc] && !passed_over[tc];
+      stale[tc] = staged_stale[tc] && !staged_desc[tc].from_host;
+      eligible[tc] = fresh[tc] && !oversize[tc] && !stale[tc] && gate_state[tc] && due[tc] && band_ok[tc]
+        && !passed_over[tc];
     end
     candidates[1] = eligible & express_mask;
     candidates[0] = eligible & ~express_mask;
@@ -185,7 +189,7 @@ module kgw_egress_sched_select
       refill_due[engine] = !strict_found[engine] && !(|strict_staging[engine]) && !(|shared_staging[engine])
         && !deficit_hold && |shared_candidates[engine] && !(|(shared_candidates[engine] & deficit_ok));
     end
-    drop_candidates = fresh & oversize;
+    drop_candidates = fresh & (oversize | stale);
     drop_found = 1'b0;
     drop_index = '0;
     for (int tc = NUM_TC - 1; tc >= 0; tc--) begin
@@ -295,11 +299,13 @@ module kgw_egress_sched_select
     stat_new.counter = STAT_FRAMES_OUT;
     report_new = 1'b0;
     tag_new = staged_desc[drop_index].timestamp_tag;
-    if (pick_drop) begin
+    if (pick_drop && oversize[drop_index]) begin
       stat_new.set = staged_desc[drop_index].from_host ? STAT_SET_PORT : STAT_SET_STREAM;
       stat_new.index = staged_desc[drop_index].from_host ? STREAM_W'(PORT) : staged_desc[drop_index].stream;
       stat_new.counter = STAT_COUNTER_W'(DROP_OVERSIZE);
       report_new = staged_desc[drop_index].timestamp_request;
+    end else if (pick_drop) begin
+      stat_new.counter = STAT_COUNTER_W'(DROP_TIME_STEP);
     end
   end
 

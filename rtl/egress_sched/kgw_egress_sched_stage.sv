@@ -14,6 +14,8 @@ module kgw_egress_sched_stage
   input logic pop_done,
   input logic [TC_W-1:0] pop_done_tc,
   input frame_desc_t pop_desc,
+  input logic pop_stale,
+  input logic step_valid,
 
   output logic read_valid,
   output cell_t read_handle,
@@ -35,6 +37,7 @@ module kgw_egress_sched_stage
   output logic [NUM_TC-1:0] fresh,
   output logic [NUM_TC-1:0] occupied,
   output frame_desc_t [NUM_TC-1:0] staged_desc,
+  output logic [NUM_TC-1:0] staged_stale,
   output logic [NUM_TC-1:0][CELL_BITS-1:0] staged_cell,
   output cell_t [NUM_TC-1:0] staged_next,
   output logic [NUM_TC-1:0][7:0] staged_cells,
@@ -177,6 +180,21 @@ module kgw_egress_sched_stage
           next_loaded[tc] <= 1'b0;
           link_requested[tc] <= 1'b0;
           age[tc] <= '0;
+        end
+      end
+    end
+  end
+
+  // Carry each head's step mark, and mark every head at a step
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_stale <= '0;
+    end else begin
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        if (pop_done && pop_done_tc == TC_W'(tc)) begin
+          staged_stale[tc] <= pop_stale || step_valid;
+        end else if (step_valid) begin
+          staged_stale[tc] <= 1'b1;
         end
       end
     end

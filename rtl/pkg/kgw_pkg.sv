@@ -251,7 +251,8 @@ package kgw_pkg;
     DROP_OVERSIZE      = 5'd19,
     DROP_NO_HOST       = 5'd20,
     DROP_LATE          = 5'd21,
-    DROP_LAUNCH_RANGE  = 5'd22
+    DROP_LAUNCH_RANGE  = 5'd22,
+    DROP_TIME_STEP     = 5'd23
   } drop_reason_e;
 
   // Statistics events
