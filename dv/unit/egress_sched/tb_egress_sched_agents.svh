@@ -16,6 +16,9 @@
     cell_t handles[$];
     logic [7:0] bytes[$];
     bit accepted;
+    longint accepted_clock;
+    longint accepted_now;
+    bit step_doomed;
     bit queued;
     longint queued_time;
     bit oversize_at_entry;
@@ -109,6 +112,7 @@
     length = request.length;
     frame.lane = request.from_host ? 1 : 0;
     frame.accepted = 0;
+    frame.step_doomed = 0;
     frame.queued = 0;
     frame.offered_clock = 0;
     frame.sent = 0;
@@ -148,6 +152,9 @@
     lane_queue[frame.lane].push_back(frame.id);
   endfunction
 
+  // Container heads still to be judged against the latest time step
+  int heads_to_judge[$];
+
   // Fabric source, one packet at a time per lane
   int source_gap_percent;
   int lane_flit[2];
@@ -164,7 +171,10 @@
           id = lane_queue[lane][0];
           if (lane_flit[lane] == 0) begin
             frames[id].accepted = 1'b1;
+            frames[id].accepted_clock = cycle_number;
+            frames[id].accepted_now = longint'(time_bus.linear_ns);
             frames[id].oversize_at_entry = frames[id].length > tc_max_length[frames[id].tc];
+            heads_to_judge.push_back(id);
           end
           lane_flit[lane]++;
           if (lane_flit[lane] == frames[id].handles.size()) begin
@@ -344,6 +354,10 @@
     if (!frames[id].accepted || frames[id].oversize_at_entry) begin
       fail($sformatf("frame %0d offered without being accepted", id));
     end
+    if (frames[id].step_doomed) begin
+      fail($sformatf("container %0d, due at %0d and queued across a time step, offered at %0d", id,
+                     frames[id].container_time, now_sampled));
+    end
     if (frames[id].length > tc_max_length[tc]) begin
       fail($sformatf("frame %0d of %0d bytes offered over the class maximum %0d", id, frames[id].length, tc_max_length[tc]));
     end
@@ -389,7 +403,7 @@
         oldest = other;
       end
     end
-    if (oldest < 0 || frames[oldest].length > tc_max_length[tc]) begin
+    if (oldest < 0 || frames[oldest].length > tc_max_length[tc] || frames[oldest].step_doomed) begin
       return 1'b0;
     end
     if (window_limit_at(now_sampled, tc) >= 0
@@ -783,3 +797,75 @@
       end
     end
   end
+
+  // Containers queued across a time step (egress scheduler chapter, Time steps). A step marks every
+  // container whose head was taken before its clock and whose first word had not been offered by
+  // it. A container head taken from the step clock until linear time passes the stepped time by the
+  // packing lead and 4,096 ns is marked if its container time lies further ahead than that, or
+  // before the stepped time. The judgment runs at the falling edge, once every monitor at the
+  // rising edge has recorded the clock.
+  localparam longint STEP_MARGIN_NS = 4096;
+
+  typedef struct {
+    longint clock_number;
+    longint stepped_time;
+  } step_record_t;
+
+  step_record_t step_records[$];
+  bit step_seen;
+  longint last_step_clock;
+  longint last_stepped_time;
+  longint step_window_end;
+  int step_marks;
+
+  always @(posedge clk) begin
+    if (rst_n && time_bus.step_valid) begin
+      step_records.push_back('{clock_number: cycle_number, stepped_time: longint'(time_bus.linear_ns)});
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      step_records.delete();
+      heads_to_judge.delete();
+      step_seen = 1'b0;
+    end else begin
+      while (step_records.size() != 0) begin
+        step_record_t record;
+        record = step_records.pop_front();
+        foreach (frames[id]) begin
+          if (!frames[id].from_host && frames[id].accepted && !frames[id].oversize_at_entry && !frames[id].step_doomed
+              && frames[id].accepted_clock < record.clock_number
+              && (frames[id].offered_clock == 0 || frames[id].offered_clock > record.clock_number)) begin
+            frames[id].step_doomed = 1'b1;
+            step_marks++;
+          end
+        end
+        step_seen = 1'b1;
+        last_step_clock = record.clock_number;
+        last_stepped_time = record.stepped_time;
+        step_window_end = record.stepped_time + lead_model + STEP_MARGIN_NS;
+      end
+      while (heads_to_judge.size() != 0) begin
+        int id;
+        int ahead;
+        int since;
+        id = heads_to_judge.pop_front();
+        if (frames.exists(id) && !frames[id].from_host && !frames[id].oversize_at_entry && step_seen
+            && (frames[id].accepted_clock == last_step_clock || frames[id].accepted_now < step_window_end)) begin
+          ahead = int'(32'(frames[id].container_time) - 32'(frames[id].accepted_now));
+          since = int'(32'(frames[id].container_time) - 32'(last_stepped_time));
+          if (longint'(ahead) > lead_model + STEP_MARGIN_NS || since < 0) begin
+            frames[id].step_doomed = 1'b1;
+            step_marks++;
+          end
+        end
+      end
+    end
+  end
+
+  // A frame dropped for a time step, unless it is also dropped as oversize
+  function automatic bit dropped_for_step(int id);
+    return frames[id].step_doomed && !frames[id].sent && !frames[id].oversize_at_entry
+      && frames[id].length <= tc_max_length[frames[id].tc] && !frames[id].window_doomed;
+  endfunction

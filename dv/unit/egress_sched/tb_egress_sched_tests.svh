@@ -157,7 +157,7 @@
     if (!frames[id].accepted) begin
       return 1'b0;
     end
-    if (frames[id].sent) begin
+    if (frames[id].sent || frames[id].step_doomed) begin
       return 1'b1;
     end
     if (frames[id].oversize_at_entry || frames[id].length > tc_max_length[frames[id].tc]) begin
@@ -198,21 +198,38 @@
   // Accounting at the end of a test
   task automatic final_checks();
     int dropped;
+    int step_dropped;
     int sent;
+    string step_key;
     logic [31:0] value;
     wait_clocks(20);
     dropped = 0;
+    step_dropped = 0;
     sent = 0;
     foreach (frames[id]) begin
       if (frames[id].sent) begin
         sent++;
       end else begin
         dropped++;
+        if (dropped_for_step(id)) begin
+          step_dropped++;
+        end
       end
     end
-    $display("frames: %0d sent (%0d express, %0d preemptable), %0d dropped", sent, express_frames, preempt_frames, dropped);
-    if (stat_total(int'(DROP_OVERSIZE)) != dropped) begin
-      fail($sformatf("%0d oversize drops counted, %0d frames dropped", stat_total(int'(DROP_OVERSIZE)), dropped));
+    $display("frames: %0d sent (%0d express, %0d preemptable), %0d dropped, %0d of them at time steps", sent,
+             express_frames, preempt_frames, dropped, step_dropped);
+    if (stat_total(int'(DROP_OVERSIZE)) != dropped - step_dropped) begin
+      fail($sformatf("%0d oversize drops counted, %0d frames dropped as oversize", stat_total(int'(DROP_OVERSIZE)),
+                     dropped - step_dropped));
+    end
+
+    // Count every time step drop once, on the port set
+    step_key = $sformatf("%0d/%0d/%0d", STAT_SET_PORT, PORT, DROP_TIME_STEP);
+    if (stat_total(int'(DROP_TIME_STEP)) != step_dropped
+        || (step_dropped != 0 && (!stat_count.exists(step_key) || stat_count[step_key] != step_dropped))) begin
+      fail($sformatf("%0d time step drops counted, %0d on the port set, %0d frames dropped at time steps",
+                     stat_total(int'(DROP_TIME_STEP)), stat_count.exists(step_key) ? stat_count[step_key] : 0,
+                     step_dropped));
     end
     if (stat_total(int'(STAT_FRAMES_OUT)) != sent) begin
       fail($sformatf("%0d frames out counted, %0d frames sent", stat_total(int'(STAT_FRAMES_OUT)), sent));
@@ -232,14 +249,19 @@
     logic [31:0] lost;
     int tagged_sent;
     int tagged_dropped;
+    int tagged_stepped;
 
-    // Expect a timestamp for each tagged frame sent and a drop signal for each tagged frame dropped
+    // Expect a timestamp for each tagged frame sent and a drop signal for each tagged frame dropped as
+    // oversize. A tagged container dropped at a time step gets neither.
     tagged_sent = 0;
     tagged_dropped = 0;
+    tagged_stepped = 0;
     foreach (frames[id]) begin
       if (frames[id].timestamp_request) begin
         if (frames[id].sent) begin
           tagged_sent++;
+        end else if (dropped_for_step(id)) begin
+          tagged_stepped++;
         end else begin
           tagged_dropped++;
         end
@@ -247,14 +269,14 @@
           fail($sformatf("tagged frame %0d (%s) gave %0d timestamp reports", id, frames[id].sent ? "sent" : "dropped",
                          frames[id].timestamp_reports));
         end
-        if (frames[id].drop_reports != (frames[id].sent ? 0 : 1)) begin
+        if (frames[id].drop_reports != ((frames[id].sent || dropped_for_step(id)) ? 0 : 1)) begin
           fail($sformatf("tagged frame %0d (%s) gave %0d drop signals", id, frames[id].sent ? "sent" : "dropped",
                          frames[id].drop_reports));
         end
       end
     end
-    $display("timestamps: %0d tagged frames sent, %0d tagged frames dropped, %0d reports on timestamp_valid",
-             tagged_sent, tagged_dropped, timestamp_pulses);
+    $display("timestamps: %0d tagged frames sent, %0d dropped as oversize, %0d dropped at time steps, %0d reports on timestamp_valid",
+             tagged_sent, tagged_dropped, tagged_stepped, timestamp_pulses);
     $display("timestamps: %0d drop signals on timestamp_drop_valid, %0d of them while the statistics port stalled",
              drop_pulses, drop_stalled_pulses);
     if (drop_pulses != tagged_dropped) begin
@@ -896,6 +918,131 @@
     final_checks();
   endtask
 
+  // Containers queued across a time step. The list of 125 us opens classes 6 and 7 from 30 to 50 us
+  // and from 90 to 110 us, and a class 7 stream has slots at 30.5 and 91 us, each delivered 7 us
+  // before its time as the packer does with the reset packing lead of 10 us.
+  int step_stale[$];
+  int step_fresh[$];
+  int step_hosts[$];
+
+  task automatic step_setup(output longint base);
+    gate_entry_t entries[$];
+    mac_mode[0] = 0;
+    mac_mode[1] = 0;
+    step_stale.delete();
+    step_fresh.delete();
+    step_hosts.delete();
+    express_list(entries);
+    arm_schedule(entries, 125_000, longint'(time_bus.linear_ns) + 1_000_000, 2_000, 500);
+    wait_swap();
+    base = eras[0].start;
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+  endtask
+
+  // Queue at 332 us the container of the slot at 341 us, tagged, and two class 6 host frames that wait
+  // for their gate, then step at 339.2 us and let a class 6 container of a slot fired before the step
+  // arrive 1 us after it
+  task automatic step_across(input longint base, input longint offset);
+    wait_time(base + 332_000);
+    step_stale.push_back(make_frame(7, 200, 1'b0, base + 341_000, 1'b1, 8'd1));
+    wait_time(base + 338_000);
+    step_hosts.push_back(make_frame(6, 300, 1'b1, 0));
+    step_hosts.push_back(make_frame(6, 120, 1'b1, 0));
+    wait_time(base + 339_200);
+    apply_step(offset);
+    $display("step of %0d ns at %0d ns after the base time, now %0d ns after it", offset, 339_200,
+             longint'(time_bus.linear_ns) - base);
+    wait_clocks(333);
+    step_stale.push_back(make_frame(6, 400, 1'b0, base + 349_000, 1'b0, 8'd2));
+  endtask
+
+  // Queue the container of a slot of the new time 7 us before its time
+  task automatic step_slot(input longint due);
+    wait_time(due - 7_000);
+    step_fresh.push_back(make_frame(7, $urandom_range(60, 400), 1'b0, due, 1'b0, 8'd1));
+  endtask
+
+  // Check the drops, the new containers' first words and the host frames
+  task automatic step_results(input int expected_drops);
+    string step_key;
+    drain();
+    foreach (step_stale[index]) begin
+      if (frames[step_stale[index]].sent || !frames[step_stale[index]].step_doomed) begin
+        fail($sformatf("container %0d queued across the step was %s", step_stale[index],
+                       frames[step_stale[index]].sent ? "sent" : "not judged stale by the model"));
+      end
+    end
+    foreach (step_fresh[index]) begin
+      int id;
+      longint clocks;
+      id = step_fresh[index];
+      if (!frames[id].sent) begin
+        fail($sformatf("container %0d due at %0d was not sent", id, frames[id].container_time));
+        continue;
+      end
+      clocks = (frames[id].offered_time - frames[id].container_time) / INCREMENT_NS;
+      $display("container due at %0d offered %0d clocks after its time", frames[id].container_time, clocks);
+      if (clocks > 8) begin
+        fail($sformatf("container %0d offered %0d clocks after its time", id, clocks));
+      end
+    end
+    foreach (step_hosts[index]) begin
+      if (!frames[step_hosts[index]].sent) begin
+        fail($sformatf("host frame %0d queued across the step was not sent", step_hosts[index]));
+      end
+    end
+    step_key = $sformatf("%0d/%0d/%0d", STAT_SET_PORT, PORT, DROP_TIME_STEP);
+    $display("%0d DROP_TIME_STEP events on port %0d, %0d expected", stat_count.exists(step_key) ? stat_count[step_key] : 0,
+             PORT, expected_drops);
+    if (!stat_count.exists(step_key) || stat_count[step_key] != expected_drops) begin
+      fail("DROP_TIME_STEP events wrong");
+    end
+    final_checks();
+  endtask
+
+  // A step back of 200 us to 14.2 us into cycle 1, which restarts the schedule. The slot at 280.5 us
+  // of cycle 2 comes round again and must not wait behind the container of the slot at 341 us.
+  task automatic test_container_step_back();
+    longint base;
+    step_setup(base);
+    step_across(base, -200_000);
+    step_slot(base + 280_500);
+    step_slot(base + 405_500);
+    step_results(2);
+  endtask
+
+  // A time set 3 s ahead, which the 32-bit container times of the old time read as about 1.29 s to come
+  task automatic test_container_time_set();
+    longint base;
+    longint cycle_start;
+    step_setup(base);
+    step_across(base, 64'sd3_000_000_000);
+    cycle_start = base + 64'sd3_000_375_000;
+    step_slot(cycle_start + 30_500);
+    step_slot(cycle_start + 91_000);
+    step_slot(cycle_start + 155_500);
+    step_slot(cycle_start + 216_000);
+    step_slot(cycle_start + 280_500);
+    step_results(2);
+  endtask
+
+  // A forward step of 300 us, which restarts the schedule, then one of 5 us inside a window of class 7
+  // with the container of its slot waiting
+  task automatic test_container_step_forward();
+    longint base;
+    step_setup(base);
+    step_across(base, 300_000);
+    step_slot(base + 780_500);
+    step_slot(base + 841_000);
+    wait_time(base + 898_500);
+    step_stale.push_back(make_frame(7, 100, 1'b0, base + 905_500, 1'b0, 8'd1));
+    wait_time(base + 905_000);
+    apply_step(5_000);
+    step_slot(base + 966_000);
+    step_results(3);
+  endtask
+
   // Byte shares of three shared classes follow their quanta
   task automatic test_dwrr();
     int sent_bytes[3];
@@ -1201,8 +1348,10 @@
     wait_time(base - 250_000 + 30_100);
     expect_outputs("cycle -2 entry 1", 8'hC0, 1'b1);
 
-    // Containers of the slots of cycle -1
+    // Containers of the slots of cycle -1, each queued 7 us before its time as the packer delivers it
+    wait_time(base - 94_500 - 7_000);
     first = make_frame(7, 100, 1'b0, base - 94_500);
+    wait_time(base - 34_000 - 7_000);
     second = make_frame(7, 100, 1'b0, base - 34_000);
     wait_time(base - 125_000 + 88_100);
     expect_outputs("cycle -1 second hold event", 8'h3F, 1'b1);
@@ -1652,6 +1801,9 @@
       "container_time": test_container_time();
       "step_large": test_step_large();
       "step_backward": test_step_backward();
+      "container_step_back": test_container_step_back();
+      "container_time_set": test_container_time_set();
+      "container_step_forward": test_container_step_forward();
       "dwrr": test_dwrr();
       "reset_mid_frame": test_reset_mid_frame();
       "tables": test_tables();
