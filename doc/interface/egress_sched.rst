@@ -512,6 +512,44 @@ A step arrives as ``time_bus.step_valid`` with ``step_offset``, in the clock
 in which ``linear_ns`` first shows the stepped time. The unit measures the
 step in that clock, and no entry advances and no frame starts in it.
 
+A step ends the wait of every container (``from_host`` = 0) whose head flit
+the unit accepted before the clock of ``step_valid`` and that has not started
+by then. Such a container is dropped when it reaches the head of its class,
+whatever its gate and container time, with one ``DROP_TIME_STEP`` event. Its
+cells are freed as for a frame dropped as oversize at the head, and the
+classes behind it go on as usual. This holds for every step and time set,
+forward or backward, of any size, because a container built for the old time
+can neither keep its window nor be sent without delaying the containers of
+the new time. Host frames are not affected. A container that is also over its
+class's length or window limit is counted as oversize instead. The packer
+never sets ``timestamp_request`` in a container (packer chapter, Building a
+container). Should a container carry it all the same, the drop raises no
+``timestamp_drop_valid``, because the host port reports that signal as an
+oversize drop, and the container gets no timestamp either.
+
+The packer can still deliver containers of slots fired before the step after
+it, from its queue of fired slots, the container being built and the copies
+waiting to be sent. With a packing lead that covers the build, as the packer
+chapter requires (Build time and packing lead), each of them reaches the unit
+before its container time in the old time, so within the firing lead after
+the step. The unit therefore also judges every container whose head flit it
+accepts from the clock of ``step_valid`` until ``linear_ns`` reaches the
+stepped time plus the margin ``PACKING_LEAD`` + 4,096 ns. It is dropped in the
+same way if its ``container_time`` lies more than the margin ahead of
+``linear_ns`` of the clock that accepts its head flit, or before the stepped
+time (``linear_ns`` in the clock of ``step_valid``), both in the 32-bit
+wrap-safe comparison.
+
+- A container of a slot fired after the step never lies more than the firing
+  lead ahead. It lies before the stepped time only after a forward step, for
+  a slot whose time the step skipped and whose window is gone as well.
+- After a backward step longer than the margin, a container fired before the
+  step lies at least the step ahead. After a forward step longer than the
+  firing lead, it lies before the stepped time.
+- A container fired before a shorter step that passes both tests lies less
+  than the margin ahead and is sent at its container time, in its window of
+  the new time.
+
 - A forward step no longer than the cycle time skips the entries that are
   now over. Their hold and release events take effect in order, and the
   outputs show the entry in force once the walk has caught up (at most 3
@@ -552,6 +590,9 @@ Statistics
      - Stream set, the frame's ``stream``
    * - Host frame dropped as oversize (entry or head, length or window)
      - 19 (``DROP_OVERSIZE``)
+     - Port set, ``PORT``
+   * - Container dropped at a time step (Time steps)
+     - 23 (``DROP_TIME_STEP``)
      - Port set, ``PORT``
    * - Frame started on either interface
      - 33 (``STAT_FRAMES_OUT``)
@@ -595,6 +636,16 @@ Limits
   rule was checked only at the reset increment of 3 ns per clock. With a much
   larger increment, a frame just inside the limit can miss every opening and
   wait at the head of its class.
+- The tests for containers delivered after a step read container times in 32
+  bits. A step that lies within the margin (``PACKING_LEAD`` + 4,096 ns) of a
+  nonzero multiple of 2^32 ns passes both, and a container of a slot fired
+  before it is then sent by the low 32 bits of its time. With a margin of the
+  cycle time or more, a backward step longer than the cycle but within the
+  margin restarts the schedule while such a container passes, and it delays the
+  slots that come round again by up to the margin. A ``PACKING_LEAD`` lowered
+  by more than 5,617 ns (the 4,096 ns and the intake allowance) within the
+  margin after a step can drop containers that the packer fired with the old
+  lead after the step.
 
 Verification
 ------------
@@ -656,6 +707,18 @@ runner does.
      - exact
      - exact
      - ``staging_strict``, ``staging_drr``, ``staging_drr_random``
+   * - Containers queued across a step of -200 us, +300 us, +5 us and a
+       time set of +3 s, or delivered after it from slots fired before it
+     - dropped
+     - every such container, one ``DROP_TIME_STEP`` event each
+     - ``container_step_back``, ``container_time_set``,
+       ``container_step_forward``
+   * - Containers of the new time after those steps, clocks after their
+       container time
+     - 8
+     - 2
+     - ``container_step_back``, ``container_time_set``,
+       ``container_step_forward``
    * - Clocks between the starts of back-to-back frames of one class of 20,
        64 and 200 bytes (5, 16 and 50 words), ``tready`` high in every clock
      - none stated
@@ -668,13 +731,17 @@ engine, its gate, its guard band and its container time, and that no class
 ranking above it had a frame ready when it started. It checks every cell
 read and free against the cells the unit owns, and at the end of each test
 that every cell came back, every drop was counted and every timestamp
-matches. In every clock it compares ``timestamp_valid`` and
-``timestamp_tag`` of both interfaces with the first-word handshakes of
+matches. It marks the containers that each time step drops by the rules of
+Time steps, from the clocks in which head flits were accepted and first words
+offered, and requires that none of them is sent and that each is counted once
+as ``DROP_TIME_STEP`` on the port set. In every clock it compares
+``timestamp_valid`` and ``timestamp_tag`` of both interfaces with the first-word handshakes of
 tagged frames, and ``timestamp_drop_valid`` with the first clock of each
 ``DROP_OVERSIZE`` event of a tagged frame. At the end of each test it
 requires, for every tagged frame, exactly one timestamp and no drop signal
-if it was sent, and exactly one drop signal with its tag and no timestamp if
-it was dropped. The ``oversize`` and ``window_oversize`` tests send tagged
+if it was sent, exactly one drop signal with its tag and no timestamp if it
+was dropped as oversize, and neither if it was dropped at a time step (the
+tagged container of ``container_step_back``). The ``oversize`` and ``window_oversize`` tests send tagged
 frames that are dropped at entry, at the head by a lowered ``max_length``
 and at the head by the window rule, with the statistics port stalled part
 of the time. The ``link_bypass`` test sends short frames about as fast as they leave, so
@@ -686,7 +753,8 @@ last express frame of each class and reports it when the class's gate state
 falls at a time that frame had not yet reached. It also times each rise of
 ``hold_request`` against the set-and-hold entry that comes into force next
 (see the Formal proofs chapter), and it asserts that ``timestamp_drop_valid``
-is high only in the first clock of a ``DROP_OVERSIZE`` event on ``stat``.
+is high only in the first clock of a ``DROP_OVERSIZE`` event on ``stat`` and
+that no container marked by a time step starts.
 The Formal proofs chapter also gives a
 bounded proof of the express rule on the gate list and selection. No make
 target measures this unit's coverage yet, and a top-level run has not been

@@ -155,11 +155,14 @@ are still built. ``next_cycle_time`` must not be 0.
 A slot that was built a lead early is not built again. After a ``restart``,
 every slot whose container time is after ``linear_ns`` of the clock before
 the step and at or before the container time of the last slot fired before
-the restart is passed over without firing. Those containers are still
-waiting at the egress for their time, which is still to come after a
-backward step of more than one cycle. Slots whose time had already passed
-before such a step come round again in the new time and fire as usual. A
-forward step passes over nothing, because every slot after it lies later.
+the restart is passed over without firing. Their containers were built for
+the old time, and the egress scheduler drops them (egress scheduler chapter,
+Time steps), so these slots send nothing in the new time. Slots whose time had
+already passed before such a step come round again in the new time and fire
+as usual. A forward step passes over nothing, because every slot after it lies
+later. A restart leaves the queue of fired slots and the container being
+built as they are, so containers of slots fired before a step can reach the
+egress after it.
 
 When ``change_armed`` is high, the counter swaps banks at ``next_base_time``.
 Every slot of the old bank whose time is before ``next_base_time`` fires, then,

@@ -45,7 +45,7 @@ Counters
 --------
 
 ``stat_event_t.counter`` is the counter id. It holds a drop reason's value
-(1 to 22) for a drop, or a value of ``stat_counter_e`` (32 to 47) for the other events.
+(1 to 23) for a drop, or a value of ``stat_counter_e`` (32 to 47) for the other events.
 A stream needs only the drop reasons that can happen to a known stream and the
 events, so the stream set keeps 33 counters per stream. The channel and port
 sets keep every id.
