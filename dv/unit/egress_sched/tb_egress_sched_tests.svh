@@ -968,9 +968,11 @@
     string step_key;
     drain();
     foreach (step_stale[index]) begin
-      if (frames[step_stale[index]].sent || !frames[step_stale[index]].step_doomed) begin
-        fail($sformatf("container %0d queued across the step was %s", step_stale[index],
-                       frames[step_stale[index]].sent ? "sent" : "not judged stale by the model"));
+      if (frames[step_stale[index]].sent) begin
+        fail($sformatf("container %0d queued across the step was sent", step_stale[index]));
+      end
+      if (!frames[step_stale[index]].step_doomed) begin
+        fail($sformatf("container %0d queued across the step was not marked by the model", step_stale[index]));
       end
     end
     foreach (step_fresh[index]) begin
