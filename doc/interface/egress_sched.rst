@@ -540,15 +540,16 @@ same way if its ``container_time`` lies more than the margin ahead of
 time (``linear_ns`` in the clock of ``step_valid``), both in the 32-bit
 wrap-safe comparison.
 
-- A container of a slot fired after the step never lies more than the firing
-  lead ahead. It lies before the stepped time only after a forward step, for
-  a slot whose time the step skipped and whose window is gone as well.
-- After a backward step longer than the margin, a container fired before the
-  step lies at least the step ahead. After a forward step longer than the
-  firing lead, it lies before the stepped time.
-- A container fired before a shorter step that passes both tests lies less
-  than the margin ahead and is sent at its container time, in its window of
-  the new time.
+A container of a slot fired after the step never lies more than the firing
+lead ahead, and it lies before the stepped time only after a forward step,
+for a slot whose time the step skipped and whose window is gone as well. A
+container fired before the step lies at least the step ahead after a backward
+step longer than the margin, and before the stepped time after a forward step
+longer than the firing lead. One fired before a shorter step that passes both
+tests lies less than the margin ahead and is sent at its container time, in
+its window of the new time.
+
+The gate list takes a step as follows.
 
 - A forward step no longer than the cycle time skips the entries that are
   now over. Their hold and release events take effect in order, and the
@@ -735,15 +736,15 @@ matches. It marks the containers that each time step drops by the rules of
 Time steps, from the clocks in which head flits were accepted and first words
 offered, and requires that none of them is sent and that each is counted once
 as ``DROP_TIME_STEP`` on the port set. In every clock it compares
-``timestamp_valid`` and ``timestamp_tag`` of both interfaces with the first-word handshakes of
-tagged frames, and ``timestamp_drop_valid`` with the first clock of each
-``DROP_OVERSIZE`` event of a tagged frame. At the end of each test it
+``timestamp_valid`` and ``timestamp_tag`` of both interfaces with the
+first-word handshakes of tagged frames, and ``timestamp_drop_valid`` with
+the first clock of each ``DROP_OVERSIZE`` event of a tagged frame. At the end of each test it
 requires, for every tagged frame, exactly one timestamp and no drop signal
 if it was sent, exactly one drop signal with its tag and no timestamp if it
 was dropped as oversize, and neither if it was dropped at a time step (the
-tagged container of ``container_step_back``). The ``oversize`` and ``window_oversize`` tests send tagged
-frames that are dropped at entry, at the head by a lowered ``max_length``
-and at the head by the window rule, with the statistics port stalled part
+tagged container of ``container_step_back``). The ``oversize`` and
+``window_oversize`` tests send tagged frames that are dropped at entry, at
+the head by a lowered ``max_length`` and at the head by the window rule, with the statistics port stalled part
 of the time. The ``link_bypass`` test sends short frames about as fast as they leave, so
 that a class's next frame is popped in the clock after a frame was queued
 behind it, while that queue link is still on its way into the RAM, and it
