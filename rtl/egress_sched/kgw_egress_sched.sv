@@ -66,6 +66,7 @@ module kgw_egress_sched
   logic [GATE_ENTRY_W-1:0] walk_read_data;
   logic last_event_known;
   logic last_event_hold;
+  logic last_event_pending;
   logic change_armed_before;
   logic change_taken;
   logic [NUM_TC-1:0] window_check;
@@ -242,6 +243,7 @@ module kgw_egress_sched
     .arming(arming),
     .change_armed(change_armed),
     .restarting(restarting),
+    .last_event_pending(last_event_pending),
     .oper_cycle_time(oper_cycle_time),
     .oper_base_time(oper_base_time),
     .next_base_time(next_base_time),
@@ -278,6 +280,7 @@ module kgw_egress_sched
     .packing_lead(packing_lead),
     .arm_request(arm_request),
     .swap_event(swap_event),
+    .last_event_pending(last_event_pending),
     .running(running),
     .admin_bank(admin_bank),
     .oper_cycle_time(oper_cycle_time),
@@ -324,7 +327,8 @@ module kgw_egress_sched
     .window_check(window_check),
     .window_limit(window_limit),
     .last_event_known(last_event_known),
-    .last_event_hold(last_event_hold)
+    .last_event_hold(last_event_hold),
+    .last_event_pending(last_event_pending)
   );
 
   // Schedule seen by the packer

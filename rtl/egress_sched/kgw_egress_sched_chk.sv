@@ -37,6 +37,9 @@ module kgw_egress_sched_chk
   input logic [31:0] oper_cycle_time,
   input logic [LINEAR_W-1:0] step_offset,
   input logic restart_pulse,
+  input logic rebuild,
+  input logic arm_request,
+  input logic last_event_pending,
   input logic [31:0] oper_hold_advance,
   input logic [31:0] admin_hold_advance,
   input logic entry_write,
@@ -233,6 +236,12 @@ module kgw_egress_sched_chk
               $sampled(rise_early), $sampled(rise_late), $sampled(now_three_before),
               $sampled(now_two_before), $sampled(oper_hold_advance));
 
+  // A restart ends only with the last event of the list in force known, and no arm restarts the
+  // walk before that
+  a_restart_level_known: assert property (@(posedge clk) disable iff (!rst_n) rebuild && running |-> !last_event_pending);
+  a_arm_level_known: assert property (@(posedge clk) disable iff (!rst_n) arm_request |-> !last_event_pending);
+  c_restart_waits_walk: cover property (@(posedge clk) disable iff (!rst_n) rebuild && $past(last_event_pending, 2));
+
   // Hold only under a running or armed schedule, and every gate open without one
   a_hold_needs_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running && !change_armed |-> !hold_request);
   a_open_without_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running |-> gate_state == '1);
@@ -341,6 +350,9 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .oper_cycle_time(oper_cycle_time),
   .step_offset(time_bus.step_offset),
   .restart_pulse(restart_pulse),
+  .rebuild(rebuild),
+  .arm_request(arm_request),
+  .last_event_pending(last_event_pending),
   .oper_hold_advance(oper_hold_advance),
   .admin_hold_advance(admin_hold_advance),
   .entry_write(entry_write),

@@ -29,6 +29,7 @@ module kgw_egress_sched_regs
   input logic arming,
   input logic change_armed,
   input logic restarting,
+  input logic last_event_pending,
   input logic [31:0] oper_cycle_time,
   input logic [LINEAR_W-1:0] oper_base_time,
   input logic [LINEAR_W-1:0] next_base_time,
@@ -150,7 +151,8 @@ module kgw_egress_sched_regs
       REG_ENTRY_COUNT_1: write_error = frozen || admin_bank != 1'b1 || csr.req_wdata > 32'd256;
       REG_PACKING_LEAD, REG_TIMESTAMP_CORRECTION, REG_TIMESTAMP_POP: write_error = 1'b0;
       REG_BYTE_TIME: write_error = csr.req_wdata == '0 || csr.req_wdata > 32'd255;
-      REG_CONFIG_CHANGE: write_error = csr.req_wdata[0] && (frozen || restarting || entry_count[admin_bank] == '0);
+      REG_CONFIG_CHANGE:
+        write_error = csr.req_wdata[0] && (frozen || restarting || last_event_pending || entry_count[admin_bank] == '0);
       default: write_error = 1'b1;
     endcase
   end

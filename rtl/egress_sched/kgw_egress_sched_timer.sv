@@ -18,6 +18,7 @@ module kgw_egress_sched_timer
   input logic arm_request,
 
   input logic swap_event,
+  input logic last_event_pending,
 
   output logic running,
   output logic admin_bank,
@@ -225,7 +226,7 @@ module kgw_egress_sched_timer
     step_reach = step_offset + step_cycle;
     step_large = (!step_offset[LINEAR_W-1] && step_offset > step_cycle) || (step_offset[LINEAR_W-1] && step_reach[LINEAR_W-1]);
     step_past_base = now - next_base_time;
-    step_restart = step_valid && operational && step_state == STEP_IDLE && step_large && (running || change_armed);
+    step_restart = step_valid && operational && step_large && (running || change_armed);
     step_swap = step_restart && change_armed && !step_past_base[LINEAR_W-1];
   end
 
@@ -262,12 +263,24 @@ module kgw_egress_sched_timer
           end
         end
         STEP_START: step_state <= STEP_REBUILD;
+
+        // Wait until the list in force has been walked through one cycle, so that the rebuild
+        // starts from the level of its last event
         STEP_REBUILD: begin
-          rebuild <= 1'b1;
-          step_state <= STEP_IDLE;
+          if (!last_event_pending) begin
+            rebuild <= 1'b1;
+            step_state <= STEP_IDLE;
+          end
         end
         default: step_state <= STEP_IDLE;
       endcase
+
+      // Measure again after a step that comes during a restart, because the cycle start found so
+      // far belongs to the time before that step
+      if (step_valid && step_state != STEP_IDLE) begin
+        step_state <= STEP_SAMPLE;
+        rebuild <= 1'b0;
+      end
     end
   end
 

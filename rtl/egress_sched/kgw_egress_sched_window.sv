@@ -21,7 +21,8 @@ module kgw_egress_sched_window
   output logic [NUM_TC-1:0] window_check,
   output logic [NUM_TC-1:0][31:0] window_limit,
   output logic last_event_known,
-  output logic last_event_hold
+  output logic last_event_hold,
+  output logic last_event_pending
 );
 
   // A run is counted over the entries that the guard band lookahead can see
@@ -68,6 +69,7 @@ module kgw_egress_sched_window
   logic [NUM_TC-1:0] next_check;
   logic cycle_event_seen;
   logic cycle_event_hold;
+  logic event_pending;
 
   // Read one entry at a time
   assign read_valid = state == WALK_READ;
@@ -230,18 +232,25 @@ module kgw_egress_sched_window
     end
   end
 
-  // Keep the last hold or release event of a cycle of the list in force, for restarts
+  // Keep the last hold or release event of a cycle of the list in force, for restarts. It is
+  // final once the walk has passed the first cycle end, so a list taken before that waits for it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_event_known <= 1'b0;
       last_event_hold <= 1'b0;
+      event_pending <= 1'b0;
     end else if (change_taken) begin
-      last_event_known <= next_ready && cycle_event_seen;
+      last_event_known <= wrapped && cycle_event_seen;
       last_event_hold <= cycle_event_hold;
-    end else if (oper_pending && next_ready && !start) begin
+      event_pending <= !wrapped;
+    end else if (event_pending && wrapped) begin
       last_event_known <= cycle_event_seen;
       last_event_hold <= cycle_event_hold;
+      event_pending <= 1'b0;
     end
   end
+
+  // Flag a list in force whose last event is still being walked, from the clock it is taken
+  assign last_event_pending = event_pending || (change_taken && !wrapped);
 
 endmodule
