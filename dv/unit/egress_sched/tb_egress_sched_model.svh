@@ -269,7 +269,10 @@
     return probe;
   endfunction
 
-  // Expected hold request at time t, from the latest event due or else the entry in force
+  // Expected hold request at time t, from the latest event due or else the entry in force. Events
+  // of the seven entries after the entry in force are seen, as the chapter states.
+  localparam int HOLD_LOOKAHEAD = 7;
+
   bit model_hold_level;
   position_t model_position;
 
@@ -279,7 +282,7 @@
     longint probe;
     level = model_hold_level;
     probe = model_position.finish;
-    for (int ahead = 0; ahead < 3; ahead++) begin
+    for (int ahead = 0; ahead < HOLD_LOOKAHEAD; ahead++) begin
       if (probe == 64'h7FFF_FFFF_FFFF_FFFF) begin
         break;
       end

@@ -85,49 +85,67 @@
     return value;
   endfunction
 
-  // Program the admin schedule, arm it and check the adjusted base time
-  task automatic arm_schedule(input gate_entry_t entries[$], input longint cycle_time, input longint base,
-                              input longint hold_advance = 0, input longint release_advance = 0);
-    era_t era;
-    longint arm_time;
-    longint expected;
-    logic [31:0] low;
-    logic [31:0] high;
+  // Program the admin schedule without arming it
+  era_t staged_era;
+  longint last_arm_cycle;
+
+  task automatic stage_schedule(input gate_entry_t entries[$], input longint cycle_time, input longint base,
+                                input longint hold_advance = 0, input longint release_advance = 0);
     write_bank(entries);
     csr_write(REG_CYCLE_TIME, 32'(cycle_time));
     csr_write(REG_BASE_TIME_LOW, base[31:0]);
     csr_write(REG_BASE_TIME_HIGH, base[63:32]);
     csr_write(REG_HOLD_ADVANCE, 32'(hold_advance));
     csr_write(REG_RELEASE_ADVANCE, 32'(release_advance));
+    staged_era.start = base;
+    staged_era.cycle_time = cycle_time;
+    staged_era.count = entries.size();
+    staged_era.hold_advance = hold_advance;
+    staged_era.release_advance = release_advance;
+    for (int index = 0; index < entries.size(); index++) begin
+      staged_era.entries[index] = entries[index];
+    end
+  endtask
+
+  // Arm the staged schedule and check the adjusted base time
+  task automatic arm_staged();
+    era_t era;
+    longint arm_time;
+    longint expected;
+    logic [31:0] low;
+    logic [31:0] high;
     csr_write(REG_CONFIG_CHANGE, 32'd1);
     arm_time = csr_accept_time + INCREMENT_NS;
     last_arm_time = arm_time;
-    expected = adjusted_base(arm_time, base, cycle_time, lead_model);
+    last_arm_cycle = csr_accept_cycle;
+    expected = adjusted_base(arm_time, staged_era.start, staged_era.cycle_time, lead_model);
     while (!cycle.change_armed) begin
       @(posedge clk);
       #1;
     end
     if (longint'(cycle.next_base_time) != expected) begin
-      fail($sformatf("adjusted base time %0d, model %0d (armed at %0d, base %0d)", cycle.next_base_time, expected, arm_time, base));
+      fail($sformatf("adjusted base time %0d, model %0d (armed at %0d, base %0d)", cycle.next_base_time, expected, arm_time,
+                     staged_era.start));
     end
     csr_read(REG_NEXT_BASE_LOW, low);
     csr_read(REG_NEXT_BASE_HIGH, high);
     if ({high, low} != 64'(expected)) begin
       fail("NEXT_BASE_TIME registers disagree with the model");
     end
-    if (cycle.next_cycle_time != 32'(cycle_time)) begin
+    if (cycle.next_cycle_time != 32'(staged_era.cycle_time)) begin
       fail("next_cycle_time wrong");
     end
+    era = staged_era;
     era.start = expected;
-    era.cycle_time = cycle_time;
-    era.count = entries.size();
-    era.hold_advance = hold_advance;
-    era.release_advance = release_advance;
-    for (int index = 0; index < entries.size(); index++) begin
-      era.entries[index] = entries[index];
-    end
     eras.push_back(era);
     admin_bank_model = 1 - admin_bank_model;
+  endtask
+
+  // Program the admin schedule, arm it and check the adjusted base time
+  task automatic arm_schedule(input gate_entry_t entries[$], input longint cycle_time, input longint base,
+                              input longint hold_advance = 0, input longint release_advance = 0);
+    stage_schedule(entries, cycle_time, base, hold_advance, release_advance);
+    arm_staged();
   endtask
 
   task automatic wait_time(input longint target);
@@ -1336,6 +1354,435 @@
     final_checks();
   endtask
 
+  // List of 200 entries whose last event of the cycle is the hold of entry 199 (at 107 us) and whose
+  // one release, of entry 99, falls at 58.5 us. Swapping the two operations gives a list that ends
+  // its cycle released.
+  function automatic void walk_list(ref gate_entry_t entries[$], input bit ends_held);
+    entries.delete();
+    entries.push_back(entry(10_000, 8'h3F, GATE_OP_SET));
+    for (int index = 1; index < 199; index++) begin
+      if (index == 99) begin
+        entries.push_back(entry(500, 8'h3F, ends_held ? GATE_OP_SET_RELEASE : GATE_OP_SET_HOLD));
+      end else begin
+        entries.push_back(entry(500, 8'h3F, GATE_OP_SET));
+      end
+    end
+    entries.push_back(entry(16_000, 8'hC0, ends_held ? GATE_OP_SET_HOLD : GATE_OP_SET_RELEASE));
+  endfunction
+
+  // Start of the cycle of the newest era in force at time t
+  function automatic longint era_cycle_start(input longint t);
+    position_t position;
+    position = position_at(t);
+    return eras[position.era].start
+      + floor_div(t - eras[position.era].start, eras[position.era].cycle_time) * eras[position.era].cycle_time;
+  endfunction
+
+  // Wait for the end of the restart of the last step. The outputs must keep their values and no frame
+  // may start meanwhile. Returns the clocks from the step to the first clock out of the restart.
+  task automatic wait_restart_end(output int clocks);
+    logic hold_before;
+    logic [7:0] gates_before;
+    int moved;
+    int started;
+    wait_clocks(1);
+    hold_before = hold_request;
+    gates_before = gate_state;
+    moved = 0;
+    started = 0;
+    while (u_dut.restarting === 1'b1) begin
+      if (hold_request !== hold_before || gate_state !== gates_before) begin
+        moved++;
+      end
+      if (u_dut.start_express || u_dut.start_preempt) begin
+        started++;
+      end
+      if (cycle_number > step_clock + 20_000) begin
+        fail("restart still in progress 20,000 clocks after the step");
+        break;
+      end
+      wait_clocks(1);
+    end
+    clocks = int'(cycle_number - step_clock);
+    if (moved != 0) begin
+      fail($sformatf("gate_state or hold_request moved in %0d clocks of the restart", moved));
+    end
+    if (started != 0) begin
+      fail($sformatf("%0d frames started during the restart", started));
+    end
+  endtask
+
+  // Once the walk has caught up from the cycle start and refilled the lookahead after a restart,
+  // hold_request must show level in every clock until the time reaches finish
+  localparam int REFILL_CLOCKS = 16;
+
+  task automatic expect_hold_until(input string label, input bit level, input longint finish,
+                                   input int catch_up = REFILL_CLOCKS);
+    int clocks;
+    int wrong;
+    int first_right;
+    clocks = 0;
+    wrong = 0;
+    first_right = -1;
+    while (longint'(time_bus.linear_ns) < finish) begin
+      if (hold_request === level && first_right < 0) begin
+        first_right = clocks;
+      end
+      if (clocks >= catch_up && hold_request !== level) begin
+        if (wrong == 0) begin
+          fail($sformatf("%s: hold_request %b at %0d, %0d clocks after the restart, expected %0d", label, hold_request,
+                         time_bus.linear_ns, clocks, level));
+        end
+        wrong++;
+      end
+      wait_clocks(1);
+      clocks++;
+    end
+    if (wrong != 0 || first_right < 0 || first_right > catch_up) begin
+      fail($sformatf("%s: hold_request not %0d in %0d of %0d clocks after the restart (first right after %0d clocks)",
+                     label, level, wrong, clocks, first_right));
+    end else begin
+      $display("%s: hold_request %0d from %0d clocks after the restart, for %0d clocks until %0d", label, level,
+               first_right, clocks, finish);
+    end
+  endtask
+
+  // A step that takes an armed change about 300 clocks after its arm, before its list has been walked
+  task automatic test_restart_after_arm();
+    gate_entry_t entries[$];
+    longint base;
+    longint cycle_start;
+    int restart_clocks;
+    logic [31:0] restarts;
+    express_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    base = eras[0].start;
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+
+    // Stage the new list, then arm it 1 us into a cycle with hold low
+    walk_list(entries, 1'b1);
+    stage_schedule(entries, 125_000, base, 2_000, 500);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns)) + 125_000;
+    wait_time(cycle_start + 1_000);
+    expect_outputs("before the arm", 8'h3F, 1'b0);
+    arm_staged();
+    $display("armed at %0d ns into the cycle, adjusted base %0d ns after the arm", last_arm_time - cycle_start,
+             eras[1].start - last_arm_time);
+    for (int index = 0; index < 8; index++) begin
+      void'(make_frame(1, $urandom_range(60, 300), 1'b1, 0));
+    end
+
+    // Step 375 us ahead 300 clocks after the arm, 2 us into a cycle of the new list
+    wait_clocks(int'(last_arm_cycle + 300 - cycle_number));
+    apply_step(375_000);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns));
+    $display("stepped %0d clocks after the arm to %0d ns into a cycle of the new list", cycle_number - last_arm_cycle,
+             longint'(time_bus.linear_ns) - cycle_start);
+    csr_write(REG_CONFIG_CHANGE, 32'd1, 1'b1);
+    wait_restart_end(restart_clocks);
+    $display("restart took %0d clocks from the step", restart_clocks);
+    if (restart_pulses != 1 || cycle.change_armed || longint'(cycle.base_time) != eras[1].start) begin
+      fail("the step did not take the armed change at once");
+    end
+
+    // Hold from the new list's hold at 107 us of the previous cycle until its release at 58.5 us
+    expect_hold_until("new list after the restart", 1'b1, cycle_start + 58_500);
+    wait_clocks(REFILL_CLOCKS);
+    expect_outputs("after the release", 8'h3F, 1'b0);
+    wait_time(cycle_start + 2 * 125_000);
+    csr_read(REG_RESTART_COUNT, restarts);
+    if (restarts != 1) begin
+      fail($sformatf("restart count %0d", restarts));
+    end
+    $display("%0d hold rises, %0d falls, %0d gate checks", hold_rises, hold_falls, gate_checks);
+    drain();
+    final_checks();
+  endtask
+
+  // Restarts of the operating list while a new list is armed and walked, the first during the arming
+  task automatic test_restart_during_walk();
+    gate_entry_t entries[$];
+    longint base;
+    longint cycle_start;
+    int restart_clocks;
+    express_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    base = eras[0].start;
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+
+    // Arm a list that ends its cycle held at 100 us into cycle 4, with hold high, and step back two
+    // cycles and 90 us two clocks later, while the arming divides
+    walk_list(entries, 1'b1);
+    stage_schedule(entries, 125_000, base, 2_000, 500);
+    wait_time(base + 4 * 125_000 + 100_000);
+    expect_outputs("before the step in the arming", 8'hC0, 1'b1);
+    fork
+      csr_write(REG_CONFIG_CHANGE, 32'd1);
+    join_none
+    while (cycle_number < csr_accept_cycle + 2 || !u_dut.arming) begin
+      wait_clocks(1);
+    end
+    apply_step(-(2 * 125_000 + 90_000));
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns));
+    $display("stepped during the arming to %0d ns into cycle %0d", longint'(time_bus.linear_ns) - cycle_start,
+             (cycle_start - base) / 125_000);
+    wait_restart_end(restart_clocks);
+    $display("restart took %0d clocks from the step, the new list's walk at entry %0d", restart_clocks,
+             u_dut.u_window.index);
+    if (restart_clocks > 200) begin
+      fail($sformatf("a restart of the operating list took %0d clocks", restart_clocks));
+    end
+    expect_hold_until("operating list restarted in the arming", 1'b0, cycle_start + 28_000);
+
+    // Record the armed change as the arm saw the time
+    while (!cycle.change_armed) begin
+      wait_clocks(1);
+    end
+    begin
+      era_t era;
+      era = staged_era;
+      era.start = adjusted_base(csr_accept_time + INCREMENT_NS, staged_era.start, 125_000, lead_model);
+      if (longint'(cycle.next_base_time) != era.start) begin
+        fail($sformatf("adjusted base time %0d, model %0d", cycle.next_base_time, era.start));
+      end
+      eras.push_back(era);
+      admin_bank_model = 1 - admin_bank_model;
+    end
+    wait_swap();
+
+    // Arm a list that ends its cycle released, with its base far ahead, and step into entry 0 of the
+    // running list as soon as it is armed
+    walk_list(entries, 1'b0);
+    stage_schedule(entries, 125_000, eras[1].start + 8 * 125_000, 2_000, 500);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns)) + 125_000;
+    wait_time(cycle_start + 100_000);
+    expect_outputs("before the step in the walk", 8'h3F, 1'b0);
+    arm_staged();
+    apply_step(3 * 125_000 + 25_000 + 2_000 - (longint'(time_bus.linear_ns) - cycle_start));
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns));
+    $display("stepped %0d clocks after the arm to %0d ns into a cycle, the armed walk at entry %0d",
+             cycle_number - last_arm_cycle, longint'(time_bus.linear_ns) - cycle_start, u_dut.u_window.index);
+    if (u_dut.u_window.next_ready) begin
+      fail("the armed list's walk had ended before the step");
+    end
+    wait_restart_end(restart_clocks);
+    $display("restart took %0d clocks from the step", restart_clocks);
+    if (restart_clocks > 200) begin
+      fail($sformatf("a restart of the operating list took %0d clocks", restart_clocks));
+    end
+    // Allow for the walk to catch up over entries 0 to 35 after the restart
+    expect_hold_until("operating list restarted in the walk", 1'b1, cycle_start + 58_500, REFILL_CLOCKS + 3 * 36);
+    wait_swap();
+    wait_time(eras[2].start + 2 * 125_000);
+    $display("%0d restarts, %0d hold rises, %0d falls, %0d gate checks", restart_pulses, hold_rises, hold_falls,
+             gate_checks);
+    drain();
+    final_checks();
+  endtask
+
+  // A second long step during a restart that waits for the walk, and a reset in such a restart
+  task automatic test_restart_step_reset();
+    gate_entry_t entries[$];
+    longint base;
+    longint cycle_start;
+    int restart_clocks;
+    logic [31:0] value;
+    express_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    base = eras[0].start;
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+
+    // Take the new list with a step 300 clocks after its arm, and step again 100 clocks later
+    walk_list(entries, 1'b1);
+    stage_schedule(entries, 125_000, base, 2_000, 500);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns)) + 125_000;
+    wait_time(cycle_start + 1_000);
+    arm_staged();
+    wait_clocks(int'(last_arm_cycle + 300 - cycle_number));
+    apply_step(375_000);
+    wait_clocks(100);
+    if (u_dut.restarting !== 1'b1) begin
+      fail("restart over 100 clocks after the step");
+    end
+    apply_step(2 * 125_000 + 3_000);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns));
+    $display("stepped again during the restart, to %0d ns into a cycle of the new list",
+             longint'(time_bus.linear_ns) - cycle_start);
+    wait_restart_end(restart_clocks);
+    $display("restart took %0d clocks from the second step", restart_clocks);
+    if (restart_pulses != 2) begin
+      fail($sformatf("%0d restart pulses after two long steps", restart_pulses));
+    end
+    csr_read(REG_RESTART_COUNT, value);
+    if (value != 2) begin
+      fail($sformatf("restart count %0d after two long steps", value));
+    end
+    expect_hold_until("new list after the second step", 1'b1, cycle_start + 58_500);
+    wait_time(cycle_start + 2 * 125_000);
+
+    // Reset the unit in a restart that waits for the walk of a list that ends its cycle released
+    walk_list(entries, 1'b0);
+    stage_schedule(entries, 125_000, base, 2_000, 500);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns)) + 125_000;
+    wait_time(cycle_start + 1_000);
+    arm_staged();
+    wait_clocks(int'(last_arm_cycle + 300 - cycle_number));
+    apply_step(375_000);
+    wait_clocks(100);
+    if (u_dut.restarting !== 1'b1 || u_dut.u_window.wrapped !== 1'b0) begin
+      fail("restart not waiting for the walk 100 clocks after the step");
+    end
+    $display("resetting the unit %0d clocks into the restart", cycle_number - step_clock);
+    gate_check_enable = 1'b0;
+    hold_check_enable = 1'b0;
+    reset_all();
+    expect_outputs("after the reset", 8'hFF, 1'b0);
+    csr_read(REG_STATUS, value);
+    if (value[4:1] != 4'd0) begin
+      fail($sformatf("status %08h after the reset", value));
+    end
+
+    // Run a list from the reset and restart it
+    express_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns)) + 125_000;
+    wait_time(cycle_start + 100_000);
+    apply_step(2 * 125_000 + 30_000);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns));
+    wait_restart_end(restart_clocks);
+    $display("restart after the reset took %0d clocks", restart_clocks);
+    expect_hold_until("list armed after the reset", 1'b0, cycle_start + 28_000);
+    wait_time(longint'(time_bus.linear_ns) + 2 * 125_000);
+    $display("%0d restarts, %0d hold rises, %0d falls, %0d gate checks", restart_pulses, hold_rises, hold_falls,
+             gate_checks);
+    drain();
+    final_checks();
+  endtask
+
+  // A short step past an armed base time before the list has been walked, an arm refused until it
+  // has been, and a long step meanwhile
+  task automatic test_restart_early_swap();
+    gate_entry_t entries[$];
+    longint cycle_start;
+    int restart_clocks;
+    express_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+
+    // Arm a list for the next cycle start and step past it 100 clocks later
+    walk_list(entries, 1'b1);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns)) + 125_000;
+    stage_schedule(entries, 125_000, cycle_start + 125_000, 2_000, 500);
+    wait_time(cycle_start + 1_000);
+    arm_staged();
+    wait_clocks(int'(last_arm_cycle + 100 - cycle_number));
+    apply_step(124_500);
+    while (cycle.change_armed) begin
+      wait_clocks(1);
+    end
+    $display("swapped %0d clocks after a short step, %0d ns past the base time, with the walk at entry %0d",
+             cycle_number - step_clock, longint'(time_bus.linear_ns) - eras[1].start, u_dut.u_window.index);
+    if (u_dut.u_window.wrapped !== 1'b0) begin
+      fail("the walk passed the cycle end before the swap");
+    end
+
+    // The arm is refused until the walk has passed the cycle end
+    csr_write(REG_CONFIG_CHANGE, 32'd1, 1'b1);
+    apply_step(2 * 125_000 + 1_000);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns));
+    wait_restart_end(restart_clocks);
+    $display("restart took %0d clocks from the long step, to %0d ns into a cycle", restart_clocks,
+             longint'(time_bus.linear_ns) - cycle_start);
+    if (u_dut.u_window.wrapped !== 1'b1) begin
+      fail("restart ended with the walk still short of the cycle end");
+    end
+    expect_hold_until("new list after the long step", 1'b1, cycle_start + 58_500,
+                      REFILL_CLOCKS + 3 * int'((longint'(time_bus.linear_ns) - cycle_start) / 500));
+
+    // Arm again once the walk is done
+    express_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    wait_time(eras[2].start + 2 * 125_000);
+    $display("%0d restarts, %0d hold rises, %0d falls, %0d gate checks", restart_pulses, hold_rises, hold_falls,
+             gate_checks);
+    drain();
+    final_checks();
+  endtask
+
+  // Read the gate table back to back while table_reading is set
+  bit table_reading;
+  int table_reads;
+
+  task automatic read_gate_table();
+    logic [127:0] data;
+    while (table_reading) begin
+      table_read(GATE_TABLE, table_reads % 512, data);
+      table_reads++;
+    end
+  endtask
+
+  // A list of 256 entries taken by a step just after its arm, with table reads beside the walk.
+  // The bound is 4 clocks for each entry, as a table read can hold off each read of the walk by a
+  // clock, and a few clocks to end the restart.
+  localparam int RESTART_CLOCKS_MAX = 1_030;
+
+  task automatic test_restart_long_walk();
+    gate_entry_t entries[$];
+    longint cycle_start;
+    int restart_clocks;
+    express_list(entries);
+    arm_schedule(entries, 125_000, 0, 2_000, 500);
+    wait_swap();
+    gate_check_enable = 1'b1;
+    hold_check_enable = 1'b1;
+
+    // 255 entries of 300 ns with one release at entry 100, then a hold entry stretched to the cycle end
+    entries.delete();
+    for (int index = 0; index < 255; index++) begin
+      entries.push_back(entry(300, 8'h3F, (index == 100) ? GATE_OP_SET_RELEASE : GATE_OP_SET));
+    end
+    entries.push_back(entry(20_000, 8'hC0, GATE_OP_SET_HOLD));
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns)) + 125_000;
+    stage_schedule(entries, 125_000, cycle_start + 125_000, 2_000, 500);
+    wait_time(cycle_start + 1_000);
+
+    // Read the gate table without a pause from the arm to the end of the restart
+    table_reading = 1'b1;
+    table_reads = 0;
+    fork
+      read_gate_table();
+    join_none
+    arm_staged();
+    apply_step(2 * 125_000 + 2_000);
+    cycle_start = era_cycle_start(longint'(time_bus.linear_ns));
+    $display("stepped %0d clocks after the arm, with the walk at entry %0d", cycle_number - last_arm_cycle,
+             u_dut.u_window.index);
+    wait_restart_end(restart_clocks);
+    table_reading = 1'b0;
+    $display("restart took %0d clocks from the step, %0d table reads since the arm", restart_clocks, table_reads);
+    if (restart_clocks > RESTART_CLOCKS_MAX) begin
+      fail($sformatf("restart of %0d clocks, over the bound of %0d", restart_clocks, RESTART_CLOCKS_MAX));
+    end
+    expect_hold_until("list of 256 entries after the restart", 1'b1, cycle_start + 100 * 300 - 500,
+                      REFILL_CLOCKS + 3 * int'((longint'(time_bus.linear_ns) - cycle_start) / 300));
+    wait_time(cycle_start + 2 * 125_000);
+    $display("%0d hold rises, %0d falls, %0d gate checks", hold_rises, hold_falls, gate_checks);
+    drain();
+    final_checks();
+  endtask
+
   // Wait for a frame's first word
   task automatic wait_offered(input int id);
     do begin
@@ -1667,6 +2114,11 @@
       "restart_hold": test_restart_hold();
       "hold_first_list": test_hold_first_list();
       "restart_divide": test_restart_divide();
+      "restart_after_arm": test_restart_after_arm();
+      "restart_during_walk": test_restart_during_walk();
+      "restart_step_reset": test_restart_step_reset();
+      "restart_long_walk": test_restart_long_walk();
+      "restart_early_swap": test_restart_early_swap();
       "staging_strict": test_staging_strict();
       "staging_drr": test_staging_drr();
       "staging_drr_random": test_staging_drr_random();
