@@ -296,7 +296,8 @@ You write the admin bank's entries and count, then ``CYCLE_TIME``,
 ``BASE_TIME_*``, ``HOLD_ADVANCE`` and ``RELEASE_ADVANCE``, then 1 to
 ``CONFIG_CHANGE``. The admin bank is shown in ``STATUS`` bit 5 and is bank 0
 after reset. The arm is refused while a change is armed or being armed,
-during a restart, and when the admin bank's count is zero.
+during a restart, while the last event of the list in force is still being
+found (Time steps), and when the admin bank's count is zero.
 
 The arm time ``t_arm`` is ``linear_ns`` in the clock after the clock in
 which the write to ``CONFIG_CHANGE`` is accepted. With
@@ -453,13 +454,18 @@ before the gate closed. The frames over the limit were dropped.
 
 The windows of a list are worked out when its change is armed, by a walk of
 the admin bank that reads one entry every 3 clocks while the lookahead and
-table reads leave the gate RAM free (about 2.4 us for 256 entries), within
-the margin of the arming. They come into force in the clock after
-``change_armed`` falls, and frames waiting at the head across the swap are
-then judged against the new list. Should the swap come before the walk ends,
-which only a forward time step can cause, no frame is dropped by this rule
-until the walk ends, or until the next change if that is armed first. Until
-the first change takes effect every gate is open, and no frame is dropped by
+table reads leave the gate RAM free. The walk reads one cycle of the list
+and then on to the seventh entry of nonzero length past the cycle end. That
+takes about 2.4 us for 256 entries, within the margin of the arming, but up
+to eight times as long for a list whose entries are nearly all of zero
+length. The windows come into force in the clock after ``change_armed``
+falls, and frames waiting at the head across the swap are then judged
+against the new list. Should the swap come before the walk ends (after a
+forward time step, or for a list of that kind), no frame is dropped by this
+rule until the walk ends, or until the next change if that is armed first.
+A restart waits only for the part of the walk that finds the last hold or
+release event (Time steps), so this holds after a restart too. Until the
+first change takes effect every gate is open, and no frame is dropped by
 this rule.
 
 Transmit
@@ -536,7 +542,28 @@ step in that clock, and no entry advances and no frame starts in it.
   change is being armed at the same time, because the two share the
   divider. Once it ends, ``hold_request`` shows the latest event due. Before
   the first event of the restarted cycle, that is the last hold or release
-  event of the previous cycle of the same list.
+  event of the previous cycle of the same list. The outputs follow the entry
+  in force once the walk from the cycle start has caught up (3 clocks per
+  entry passed).
+- A step that arrives during a restart, whatever its size, makes the
+  restart measure the cycle in force again from the new time. A step longer
+  than the cycle time also pulses ``cycle.restart`` and counts in
+  ``RESTART_COUNT``.
+
+The last hold or release event of a cycle is found by the walk that works
+out the class windows (Frames longer than every window). The walk starts
+when the change is armed, and it knows the last event once it has passed the
+first cycle end of the list. A list can be taken before that, by a restart
+soon after the arm or by a shorter forward step past the adjusted base time.
+A restart of such a list lasts until the walk has passed the cycle end, and
+the arm of the next change is refused until then. The walk reads an entry
+every 3 clocks, and every 4 clocks at most while table reads share the gate
+RAM's read port with it (the lookahead does not read during a restart). Such
+a restart therefore lasts at most 4 clocks for each entry that the walk has
+still to read, and at most 1,030 clocks (3.1 us at 3 ns per clock) from the
+step for a list of 256 entries. A restart of the operating list while a new
+list is armed, or while it is being armed, does not wait for the new list's
+walk and starts from the operating list's own last event.
 
 Statistics
 ----------
@@ -581,11 +608,6 @@ Limits
   time further ahead is cut once it comes within 1.07 s.
 - A backward step to more than 1 s before the operating base time is not
   supported.
-- The level that a restart starts ``hold_request`` from is found by the
-  class window walk, which reads the list once after the change is armed
-  (3 clocks per entry, and longer while the gate list or table reads take
-  the read port). A restart of a list whose walk has not yet ended keeps the level
-  from before the step until the first event of the restarted cycle.
 - A step that arrives while a change is being armed (75 clocks) can leave
   the adjusted base time closer than the margin.
 - Entries shorter than about 10 ns per entry on average cannot be walked in
@@ -641,6 +663,19 @@ runner does.
      - exact on every clock checked
      - ``restart_before_base``, ``restart_before_base_far``,
        ``restart_divide``, ``restart_hold``
+   * - ``hold_request`` from the end of a restart that takes a change 11 to
+       300 clocks after its arm, after a second step in such a restart, after
+       a swap brought early by a shorter step, and in restarts of the
+       operating list during the arming and the walk of a new list
+     - latest event due
+     - latest event due in every clock checked
+     - ``restart_after_arm``, ``restart_step_reset``, ``restart_early_swap``,
+       ``restart_during_walk``, ``restart_long_walk``
+   * - Clocks from the step to the end of a restart that takes a list of 256
+       entries 11 clocks after its arm, with table reads back to back
+     - 1,030 at most
+     - 1,016
+     - ``restart_long_walk``
    * - Frames over the window limit dropped and counted, classes behind them
        sent
      - every such frame
