@@ -296,7 +296,8 @@ You write the admin bank's entries and count, then ``CYCLE_TIME``,
 ``BASE_TIME_*``, ``HOLD_ADVANCE`` and ``RELEASE_ADVANCE``, then 1 to
 ``CONFIG_CHANGE``. The admin bank is shown in ``STATUS`` bit 5 and is bank 0
 after reset. The arm is refused while a change is armed or being armed,
-during a restart, and when the admin bank's count is zero.
+during a restart, while the last event of the list in force is still being
+found (Time steps), and when the admin bank's count is zero.
 
 The arm time ``t_arm`` is ``linear_ns`` in the clock after the clock in
 which the write to ``CONFIG_CHANGE`` is accepted. With
@@ -453,13 +454,18 @@ before the gate closed. The frames over the limit were dropped.
 
 The windows of a list are worked out when its change is armed, by a walk of
 the admin bank that reads one entry every 3 clocks while the lookahead and
-table reads leave the gate RAM free (about 2.4 us for 256 entries), within
-the margin of the arming. They come into force in the clock after
-``change_armed`` falls, and frames waiting at the head across the swap are
-then judged against the new list. Should the swap come before the walk ends,
-which only a forward time step can cause, no frame is dropped by this rule
-until the walk ends, or until the next change if that is armed first. Until
-the first change takes effect every gate is open, and no frame is dropped by
+table reads leave the gate RAM free. The walk reads one cycle of the list
+and then on to the seventh entry of nonzero length past the cycle end. That
+takes about 2.4 us for 256 entries, within the margin of the arming, but up
+to eight times as long for a list whose entries are nearly all of zero
+length. The windows come into force in the clock after ``change_armed``
+falls, and frames waiting at the head across the swap are then judged
+against the new list. Should the swap come before the walk ends (after a
+forward time step, or for a list of that kind), no frame is dropped by this
+rule until the walk ends, or until the next change if that is armed first.
+A restart waits only for the part of the walk that finds the last hold or
+release event (Time steps), so this holds after a restart too. Until the
+first change takes effect every gate is open, and no frame is dropped by
 this rule.
 
 Transmit
@@ -512,6 +518,45 @@ A step arrives as ``time_bus.step_valid`` with ``step_offset``, in the clock
 in which ``linear_ns`` first shows the stepped time. The unit measures the
 step in that clock, and no entry advances and no frame starts in it.
 
+A step ends the wait of every container (``from_host`` = 0) whose head flit
+the unit accepted before the clock of ``step_valid`` and that has not started
+by then. Such a container is dropped when it reaches the head of its class,
+whatever its gate and container time, with one ``DROP_TIME_STEP`` event. Its
+cells are freed as for a frame dropped as oversize at the head, and the
+classes behind it go on as usual. This holds for every step and time set,
+forward or backward, of any size, because a container built for the old time
+can neither keep its window nor be sent without delaying the containers of
+the new time. Host frames are not affected. A container that is also over its
+class's length or window limit is counted as oversize instead. The packer
+never sets ``timestamp_request`` in a container (packer chapter, Building a
+container). Should a container carry it all the same, the drop raises no
+``timestamp_drop_valid``, because the host port reports that signal as an
+oversize drop, and the container gets no timestamp either.
+
+The packer can still deliver containers of slots fired before the step after
+it, from its queue of fired slots, the container being built and the copies
+waiting to be sent. With a packing lead that covers the build, as the packer
+chapter requires (Build time and packing lead), each of them reaches the unit
+before its container time in the old time, so within the firing lead after
+the step. The unit therefore also judges every container whose head flit it
+accepts from the clock of ``step_valid`` until ``linear_ns`` reaches the
+stepped time plus the margin ``PACKING_LEAD`` + 4,096 ns. It is dropped in the
+same way if its ``container_time`` lies more than the margin ahead of
+``linear_ns`` of the clock that accepts its head flit, or before the stepped
+time (``linear_ns`` in the clock of ``step_valid``), both in the 32-bit
+wrap-safe comparison.
+
+A container of a slot fired after the step never lies more than the firing
+lead ahead, and it lies before the stepped time only after a forward step,
+for a slot whose time the step skipped and whose window is gone as well. A
+container fired before the step lies at least the step ahead after a backward
+step longer than the margin, and before the stepped time after a forward step
+longer than the firing lead. One fired before a shorter step that passes both
+tests lies less than the margin ahead and is sent at its container time, in
+its window of the new time.
+
+The gate list takes a step as follows.
+
 - A forward step no longer than the cycle time skips the entries that are
   now over. Their hold and release events take effect in order, and the
   outputs show the entry in force once the walk has caught up (at most 3
@@ -536,7 +581,28 @@ step in that clock, and no entry advances and no frame starts in it.
   change is being armed at the same time, because the two share the
   divider. Once it ends, ``hold_request`` shows the latest event due. Before
   the first event of the restarted cycle, that is the last hold or release
-  event of the previous cycle of the same list.
+  event of the previous cycle of the same list. The outputs follow the entry
+  in force once the walk from the cycle start has caught up (3 clocks per
+  entry passed).
+- A step that arrives during a restart, whatever its size, makes the
+  restart measure the cycle in force again from the new time. A step longer
+  than the cycle time also pulses ``cycle.restart`` and counts in
+  ``RESTART_COUNT``.
+
+The last hold or release event of a cycle is found by the walk that works
+out the class windows (Frames longer than every window). The walk starts
+when the change is armed, and it knows the last event once it has passed the
+first cycle end of the list. A list can be taken before that, by a restart
+soon after the arm or by a shorter forward step past the adjusted base time.
+A restart of such a list lasts until the walk has passed the cycle end, and
+the arm of the next change is refused until then. The walk reads an entry
+every 3 clocks, and every 4 clocks at most while table reads share the gate
+RAM's read port with it (the lookahead does not read during a restart). Such
+a restart therefore lasts at most 4 clocks for each entry that the walk has
+still to read, and at most 1,030 clocks (3.1 us at 3 ns per clock) from the
+step for a list of 256 entries. A restart of the operating list while a new
+list is armed, or while it is being armed, does not wait for the new list's
+walk and starts from the operating list's own last event.
 
 Statistics
 ----------
@@ -552,6 +618,9 @@ Statistics
      - Stream set, the frame's ``stream``
    * - Host frame dropped as oversize (entry or head, length or window)
      - 19 (``DROP_OVERSIZE``)
+     - Port set, ``PORT``
+   * - Container dropped at a time step (Time steps)
+     - 23 (``DROP_TIME_STEP``)
      - Port set, ``PORT``
    * - Frame started on either interface
      - 33 (``STAT_FRAMES_OUT``)
@@ -581,11 +650,6 @@ Limits
   time further ahead is cut once it comes within 1.07 s.
 - A backward step to more than 1 s before the operating base time is not
   supported.
-- The level that a restart starts ``hold_request`` from is found by the
-  class window walk, which reads the list once after the change is armed
-  (3 clocks per entry, and longer while the gate list or table reads take
-  the read port). A restart of a list whose walk has not yet ended keeps the level
-  from before the step until the first event of the restarted cycle.
 - A step that arrives while a change is being armed (75 clocks) can leave
   the adjusted base time closer than the margin.
 - Entries shorter than about 10 ns per entry on average cannot be walked in
@@ -595,6 +659,16 @@ Limits
   rule was checked only at the reset increment of 3 ns per clock. With a much
   larger increment, a frame just inside the limit can miss every opening and
   wait at the head of its class.
+- The tests for containers delivered after a step read container times in 32
+  bits. A step that lies within the margin (``PACKING_LEAD`` + 4,096 ns) of a
+  nonzero multiple of 2^32 ns passes both, and a container of a slot fired
+  before it is then sent by the low 32 bits of its time. With a margin of the
+  cycle time or more, a backward step longer than the cycle but within the
+  margin restarts the schedule while such a container passes, and it delays the
+  slots that come round again by up to the margin. A ``PACKING_LEAD`` lowered
+  by more than 5,617 ns (the 4,096 ns and the intake allowance) within the
+  margin after a step can drop containers that the packer fired with the old
+  lead after the step.
 
 Verification
 ------------
@@ -641,6 +715,19 @@ runner does.
      - exact on every clock checked
      - ``restart_before_base``, ``restart_before_base_far``,
        ``restart_divide``, ``restart_hold``
+   * - ``hold_request`` from the end of a restart that takes a change 11 to
+       300 clocks after its arm, after a second step in such a restart, after
+       a swap brought early by a shorter step, and in restarts of the
+       operating list during the arming and the walk of a new list
+     - latest event due
+     - latest event due in every clock checked
+     - ``restart_after_arm``, ``restart_step_reset``, ``restart_early_swap``,
+       ``restart_during_walk``, ``restart_long_walk``
+   * - Clocks from the step to the end of a restart that takes a list of 256
+       entries 11 clocks after its arm, with table reads back to back
+     - 1,030 at most
+     - 1,016
+     - ``restart_long_walk``
    * - Frames over the window limit dropped and counted, classes behind them
        sent
      - every such frame
@@ -656,6 +743,18 @@ runner does.
      - exact
      - exact
      - ``staging_strict``, ``staging_drr``, ``staging_drr_random``
+   * - Containers queued across a step of -200 us, +300 us, +5 us and a
+       time set of +3 s, or delivered after it from slots fired before it
+     - dropped
+     - every such container, one ``DROP_TIME_STEP`` event each
+     - ``container_step_back``, ``container_time_set``,
+       ``container_step_forward``
+   * - Containers of the new time after those steps, clocks after their
+       container time
+     - 8
+     - 2
+     - ``container_step_back``, ``container_time_set``,
+       ``container_step_forward``
    * - Clocks between the starts of back-to-back frames of one class of 20,
        64 and 200 bytes (5, 16 and 50 words), ``tready`` high in every clock
      - none stated
@@ -668,15 +767,19 @@ engine, its gate, its guard band and its container time, and that no class
 ranking above it had a frame ready when it started. It checks every cell
 read and free against the cells the unit owns, and at the end of each test
 that every cell came back, every drop was counted and every timestamp
-matches. In every clock it compares ``timestamp_valid`` and
-``timestamp_tag`` of both interfaces with the first-word handshakes of
-tagged frames, and ``timestamp_drop_valid`` with the first clock of each
-``DROP_OVERSIZE`` event of a tagged frame. At the end of each test it
+matches. It marks the containers that each time step drops by the rules of
+Time steps, from the clocks in which head flits were accepted and first words
+offered, and requires that none of them is sent and that each is counted once
+as ``DROP_TIME_STEP`` on the port set. In every clock it compares
+``timestamp_valid`` and ``timestamp_tag`` of both interfaces with the
+first-word handshakes of tagged frames, and ``timestamp_drop_valid`` with
+the first clock of each ``DROP_OVERSIZE`` event of a tagged frame. At the end of each test it
 requires, for every tagged frame, exactly one timestamp and no drop signal
-if it was sent, and exactly one drop signal with its tag and no timestamp if
-it was dropped. The ``oversize`` and ``window_oversize`` tests send tagged
-frames that are dropped at entry, at the head by a lowered ``max_length``
-and at the head by the window rule, with the statistics port stalled part
+if it was sent, exactly one drop signal with its tag and no timestamp if it
+was dropped as oversize, and neither if it was dropped at a time step (the
+tagged container of ``container_step_back``). The ``oversize`` and
+``window_oversize`` tests send tagged frames that are dropped at entry, at
+the head by a lowered ``max_length`` and at the head by the window rule, with the statistics port stalled part
 of the time. The ``link_bypass`` test sends short frames about as fast as they leave, so
 that a class's next frame is popped in the clock after a frame was queued
 behind it, while that queue link is still on its way into the RAM, and it
@@ -686,7 +789,8 @@ last express frame of each class and reports it when the class's gate state
 falls at a time that frame had not yet reached. It also times each rise of
 ``hold_request`` against the set-and-hold entry that comes into force next
 (see the Formal proofs chapter), and it asserts that ``timestamp_drop_valid``
-is high only in the first clock of a ``DROP_OVERSIZE`` event on ``stat``.
+is high only in the first clock of a ``DROP_OVERSIZE`` event on ``stat`` and
+that no container marked by a time step starts.
 The Formal proofs chapter also gives a
 bounded proof of the express rule on the gate list and selection. No make
 target measures this unit's coverage yet, and a top-level run has not been

@@ -66,6 +66,7 @@ module kgw_egress_sched
   logic [GATE_ENTRY_W-1:0] walk_read_data;
   logic last_event_known;
   logic last_event_hold;
+  logic last_event_pending;
   logic change_armed_before;
   logic change_taken;
   logic [NUM_TC-1:0] window_check;
@@ -125,6 +126,7 @@ module kgw_egress_sched
   logic pop_done;
   logic [TC_W-1:0] pop_done_tc;
   frame_desc_t pop_desc;
+  logic pop_stale;
   logic [NUM_TC-1:0][SLOT_W:0] queue_count;
   logic [NUM_TC-1:0] count_empty;
   logic [SLOT_W:0] slots_in_use;
@@ -138,6 +140,7 @@ module kgw_egress_sched
   logic [NUM_TC-1:0] fresh;
   logic [NUM_TC-1:0] queue_empty;
   frame_desc_t [NUM_TC-1:0] staged_desc;
+  logic [NUM_TC-1:0] staged_stale;
   logic [NUM_TC-1:0][CELL_BITS-1:0] staged_cell;
   cell_t [NUM_TC-1:0] staged_next;
   logic [NUM_TC-1:0][7:0] staged_cells;
@@ -242,6 +245,7 @@ module kgw_egress_sched
     .arming(arming),
     .change_armed(change_armed),
     .restarting(restarting),
+    .last_event_pending(last_event_pending),
     .oper_cycle_time(oper_cycle_time),
     .oper_base_time(oper_base_time),
     .next_base_time(next_base_time),
@@ -278,6 +282,7 @@ module kgw_egress_sched
     .packing_lead(packing_lead),
     .arm_request(arm_request),
     .swap_event(swap_event),
+    .last_event_pending(last_event_pending),
     .running(running),
     .admin_bank(admin_bank),
     .oper_cycle_time(oper_cycle_time),
@@ -324,7 +329,8 @@ module kgw_egress_sched
     .window_check(window_check),
     .window_limit(window_limit),
     .last_event_known(last_event_known),
-    .last_event_hold(last_event_hold)
+    .last_event_hold(last_event_hold),
+    .last_event_pending(last_event_pending)
   );
 
   // Schedule seen by the packer
@@ -396,6 +402,9 @@ module kgw_egress_sched
     .clk(clk),
     .rst_n(rst_n),
     .operational(operational),
+    .now(now),
+    .step_valid(time_bus.step_valid),
+    .packing_lead(packing_lead),
     .in_valid(fabric_in.valid),
     .in_ready(fabric_in.ready),
     .in_flit(fabric_in.flit),
@@ -418,6 +427,7 @@ module kgw_egress_sched
     .pop_done(pop_done),
     .pop_done_tc(pop_done_tc),
     .pop_desc(pop_desc),
+    .pop_stale(pop_stale),
     .queue_count(queue_count),
     .count_empty(count_empty),
     .slots_in_use(slots_in_use)
@@ -436,6 +446,8 @@ module kgw_egress_sched
     .pop_done(pop_done),
     .pop_done_tc(pop_done_tc),
     .pop_desc(pop_desc),
+    .pop_stale(pop_stale),
+    .step_valid(time_bus.step_valid),
     .read_valid(stage_read_valid),
     .read_handle(stage_read_handle),
     .read_tc(stage_read_tc),
@@ -453,6 +465,7 @@ module kgw_egress_sched
     .fresh(fresh),
     .occupied(stage_occupied),
     .staged_desc(staged_desc),
+    .staged_stale(staged_stale),
     .staged_cell(staged_cell),
     .staged_next(staged_next),
     .staged_cells(staged_cells),
@@ -482,6 +495,7 @@ module kgw_egress_sched
     .fresh(fresh),
     .queue_empty(queue_empty),
     .staged_desc(staged_desc),
+    .staged_stale(staged_stale),
     .wire_time(wire_time),
     .window_check(window_check),
     .window_limit(window_limit),

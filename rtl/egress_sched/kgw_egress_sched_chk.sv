@@ -29,6 +29,8 @@ module kgw_egress_sched_chk
   input logic [NUM_TC-1:0] close_infinite,
   input logic [NUM_TC-1:0][31:0] wire_time,
   input logic [NUM_TC-1:0] express_mask,
+  input frame_desc_t [NUM_TC-1:0] staged_desc,
+  input logic [NUM_TC-1:0] staged_stale,
 
   input logic running,
   input logic change_armed,
@@ -37,6 +39,9 @@ module kgw_egress_sched_chk
   input logic [31:0] oper_cycle_time,
   input logic [LINEAR_W-1:0] step_offset,
   input logic restart_pulse,
+  input logic rebuild,
+  input logic arm_request,
+  input logic last_event_pending,
   input logic [31:0] oper_hold_advance,
   input logic [31:0] admin_hold_advance,
   input logic entry_write,
@@ -98,6 +103,12 @@ module kgw_egress_sched_chk
     start_express |-> close_infinite[chosen_tc] || time_reached(close_time[chosen_tc], now + wire_time[chosen_tc]));
   a_preempt_open: assert property (@(posedge clk) disable iff (!rst_n) start_preempt |-> gate_state[chosen_tc] && !express_mask[chosen_tc]);
   a_one_start: assert property (@(posedge clk) disable iff (!rst_n) !(start_express && start_preempt));
+
+  // A container queued across a time step never starts
+  a_stale_never_starts: assert property (@(posedge clk) disable iff (!rst_n)
+    start_express || start_preempt |-> !staged_stale[chosen_tc] || staged_desc[chosen_tc].from_host);
+  c_stale_dropped: cover property (@(posedge clk) disable iff (!rst_n)
+    stat_valid && stat_ready && stat_event.counter == STAT_COUNTER_W'(DROP_TIME_STEP));
 
   // An express frame ends before its gate closes. The gate falls two clocks after its close
   // is reached, so the end of each class's last frame is compared with the time of two clocks
@@ -233,6 +244,12 @@ module kgw_egress_sched_chk
               $sampled(rise_early), $sampled(rise_late), $sampled(now_three_before),
               $sampled(now_two_before), $sampled(oper_hold_advance));
 
+  // A restart ends only with the last event of the list in force known, and no arm restarts the
+  // walk before that
+  a_restart_level_known: assert property (@(posedge clk) disable iff (!rst_n) rebuild && running |-> !last_event_pending);
+  a_arm_level_known: assert property (@(posedge clk) disable iff (!rst_n) arm_request |-> !last_event_pending);
+  c_restart_waits_walk: cover property (@(posedge clk) disable iff (!rst_n) rebuild && $past(last_event_pending, 2));
+
   // Hold only under a running or armed schedule, and every gate open without one
   a_hold_needs_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running && !change_armed |-> !hold_request);
   a_open_without_schedule: assert property (@(posedge clk) disable iff (!rst_n) !running |-> gate_state == '1);
@@ -334,6 +351,8 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .close_infinite(close_infinite),
   .wire_time(wire_time),
   .express_mask(u_select.express_mask),
+  .staged_desc(staged_desc),
+  .staged_stale(staged_stale),
   .running(running),
   .change_armed(change_armed),
   .hold_request(hold_request),
@@ -341,6 +360,9 @@ bind kgw_egress_sched kgw_egress_sched_chk u_egress_sched_chk (
   .oper_cycle_time(oper_cycle_time),
   .step_offset(time_bus.step_offset),
   .restart_pulse(restart_pulse),
+  .rebuild(rebuild),
+  .arm_request(arm_request),
+  .last_event_pending(last_event_pending),
   .oper_hold_advance(oper_hold_advance),
   .admin_hold_advance(admin_hold_advance),
   .entry_write(entry_write),
