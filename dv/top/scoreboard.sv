@@ -410,8 +410,9 @@ package kgw_scoreboard_pkg;
 
     // Settle the stale copies of a stream, or of every stream for -1, as dropped at the head, in firing order,
     // for the steps up to a clock and the slots before a key if one is given. A slot none of whose copies was
-    // seen is built all the same, so its selection takes the records that were certainly eligible at its firing.
-    function void resolve_stale(int stream, string until_key, longint by_clock);
+    // seen is built all the same, and the stream's container seen next, if one is given, shows which records
+    // of uncertain eligibility it took.
+    function void resolve_stale(int stream, string until_key, longint by_clock, ref_container next = null);
       kgw_stale_slot kept[$];
       bit stop = 1'b0;
       foreach (stale[i]) begin
@@ -427,7 +428,7 @@ package kgw_scoreboard_pkg;
           continue;
         end
         if (entry.pending == 2'b00) continue;
-        if (entry.slot == null) stale_selection(entry);
+        if (entry.slot == null) stale_selection(entry, next);
         else entry.slot.dropped |= entry.pending;
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (!entry.pending[p]) continue;
@@ -441,19 +442,32 @@ package kgw_scoreboard_pkg;
       stale = kept;
     endfunction
 
-    // Selection of a slot whose container is dropped unseen. A record handed over too close to the firing may
-    // or may not be in it, and nothing shows which, so the test must keep its frames away from such a slot.
-    function void stale_selection(kgw_stale_slot entry);
+    // Selection of a slot whose container is dropped unseen. A record handed over too close to the firing to
+    // be certain was taken when the stream's next container lacks it, and left when that container carries
+    // it. Without a next container nothing shows which, so the test must keep its frames away from the slot.
+    function void stale_selection(kgw_stale_slot entry, ref_container next);
       int eligible[NUM_CAN];
       int unsure = 0;
       int s = entry.stream;
       ref_selection selection;
       for (int c = 0; c < NUM_CAN; c++) begin
+        bit left = 1'b0;
         eligible[c] = 0;
         foreach (packer.queue[s * NUM_CAN + c][i]) begin
           ref_frame frame = packer.queue[s * NUM_CAN + c][i];
-          if (frame.handover_ns + intake_max_ns <= entry.fire_ns) eligible[c] = i + 1;
-          else if (frame.handover_ns <= entry.fire_ns + snapshot_delay_max_ns) unsure++;
+          bit carried = 1'b0;
+          if (frame.handover_ns + intake_max_ns <= entry.fire_ns) begin
+            eligible[c] = i + 1;
+            continue;
+          end
+          if (left || frame.handover_ns > entry.fire_ns + snapshot_delay_max_ns) break;
+          if (next == null) begin
+            unsure++;
+            continue;
+          end
+          foreach (next.records[r]) if (same_frame(frame, next.records[r])) carried = 1'b1;
+          if (carried) left = 1'b1;
+          else eligible[c] = i + 1;
         end
       end
       selection = packer.select(s, entry.fire_ns, eligible);
@@ -501,6 +515,17 @@ package kgw_scoreboard_pkg;
         hole_to[port].push_back(first_start);
       end else begin
         longint passed = last_fired(port, old_ns);
+
+        // The time from the first cycle on runs again, and only this restart's own slots are passed over
+        for (int i = hole_from[port].size() - 1; i >= 0; i--) begin
+          if (hole_to[port][i] <= first_start) continue;
+          if (hole_from[port][i] < first_start) begin
+            hole_to[port][i] = first_start;
+          end else begin
+            hole_from[port].delete(i);
+            hole_to[port].delete(i);
+          end
+        end
         if (passed > old_ns) begin
           hole_from[port].push_back(old_ns + 1);
           hole_to[port].push_back(passed + 1);
@@ -755,7 +780,7 @@ package kgw_scoreboard_pkg;
                                                          seen.stream, problem));
       key = slot_key(seen.stream, seen.container_time);
       if (stale_copy(seen, frame, key)) return;
-      resolve_stale(seen.stream, "", frame.offer_clock);
+      resolve_stale(seen.stream, "", frame.offer_clock, seen);
       if (!slots.exists(key)) begin
         if (!open_slot(seen, frame, key)) return;
       end
@@ -781,7 +806,7 @@ package kgw_scoreboard_pkg;
       entry = stale[at];
       started = frame.offer_clock < entry.step_clock;
       if (!entry.pending[p] || (!started && seen.container_time == next_slot_ns[seen.stream])) return 1'b0;
-      resolve_stale(seen.stream, key, frame.offer_clock);
+      resolve_stale(seen.stream, key, frame.offer_clock, seen);
       entry.pending[p] = 1'b0;
       if (started) begin
         stale_started++;

@@ -39,6 +39,7 @@ module stat_cover
   c_drop_oversize: cover property (@(posedge clk) disable iff (!rst_n) counter == STAT_COUNTER_W'(DROP_OVERSIZE));
   c_drop_launch_range: cover property (@(posedge clk) disable iff (!rst_n)
     counter == STAT_COUNTER_W'(DROP_LAUNCH_RANGE));
+  c_drop_time_step: cover property (@(posedge clk) disable iff (!rst_n) counter == STAT_COUNTER_W'(DROP_TIME_STEP));
 
   // Launch already past when the frame reaches CAN egress
   c_launch_past_on_arrival: cover property (@(posedge clk) disable iff (!rst_n) counter == STAT_LATE);
