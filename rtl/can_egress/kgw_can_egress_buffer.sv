@@ -102,6 +102,14 @@ module kgw_can_egress_buffer
   // Cell reads, payload requests first in the index order and held once offered
   localparam int unsigned READERS = 2 * NUM_CAN;
   localparam int unsigned READ_INDEX_W = $clog2(READERS);
+
+  // Read request as queued toward the buffer manager
+  typedef struct packed {
+    cell_t                      handle;
+    logic [$clog2(NUM_CAN)-1:0] channel;
+    logic [1:0]                 slot;
+  } read_job_t;
+
   logic [READERS-1:0] read_request;
   logic header_read;
   logic [READERS-1:0] read_select;
@@ -116,12 +124,17 @@ module kgw_can_egress_buffer
   logic [$clog2(READERS)-1:0] read_index;
   logic read_lock_q;
   logic [$clog2(READERS)-1:0] read_lock_index_q;
+  logic read_push;
+  logic read_job_ready;
+  read_job_t read_job_in;
+  read_job_t read_job_out;
   logic [2:0] flight_valid_q;
   logic [2:0][$clog2(NUM_CAN)-1:0] flight_channel_q;
   logic [2:0][1:0] flight_slot_q;
 
   assign read_request = {header_request_valid, payload_request_valid};
   assign read_handles = {header_request_handle, payload_request_handle};
+  assign read_push = |read_request && read_job_ready;
 
   kgw_rr_arb #(
     .N(READERS)
@@ -129,7 +142,7 @@ module kgw_can_egress_buffer
     .clk(clk),
     .rst_n(rst_n),
     .req(read_request),
-    .advance(buffer.read_valid && buffer.read_ready),
+    .advance(read_push),
     .grant(read_grant),
     .grant_index(read_grant_index)
   );
@@ -137,17 +150,18 @@ module kgw_can_egress_buffer
   assign read_index = read_lock_q ? read_lock_index_q : read_grant_index;
   assign read_select = read_lock_q ? read_lock_select_q : read_grant;
   assign header_read = read_index >= READ_INDEX_W'(NUM_CAN);
-  assign buffer.read_valid = |read_request;
-  assign read_accept = (buffer.read_valid && buffer.read_ready) ? read_select : '0;
+  assign read_accept = read_push ? read_select : '0;
   always_comb begin
-    buffer.read_handle = '0;
+    read_job_in.handle = '0;
     read_slot = '0;
     for (int reader = 0; reader < READERS; reader++) begin
-      buffer.read_handle = buffer.read_handle | ({CELL_W{read_select[reader]}} & read_handles[reader]);
+      read_job_in.handle = read_job_in.handle | ({CELL_W{read_select[reader]}} & read_handles[reader]);
     end
     for (int c = 0; c < NUM_CAN; c++) begin
       read_slot = read_slot | ({2{read_select[c]}} & payload_request_slot[c]);
     end
+    read_job_in.channel = header_read ? 3'(read_index - READ_INDEX_W'(NUM_CAN)) : 3'(read_index);
+    read_job_in.slot = header_read ? 2'd3 : read_slot;
   end
 
   always_ff @(posedge clk) begin
@@ -155,15 +169,46 @@ module kgw_can_egress_buffer
       read_lock_q <= 1'b0;
       read_lock_index_q <= '0;
       read_lock_select_q <= '0;
-      flight_valid_q <= '0;
     end else begin
-      read_lock_q <= buffer.read_valid && !buffer.read_ready;
+      read_lock_q <= |read_request && !read_job_ready;
       read_lock_index_q <= read_index;
       read_lock_select_q <= read_select;
+    end
+  end
+
+  // Queue the chosen read in flops before the buffer manager
+  // The buffer manager arbitrates its clients in the clock of the request, so a request formed
+  // from this unit's choice in that clock made a path through three units.
+  kgw_fifo #(
+    .WIDTH($bits(read_job_t)),
+    .DEPTH(2),
+    .REGISTERED_HEAD(1'b1)
+  ) u_read_jobs (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(|read_request),
+    .in_ready(read_job_ready),
+    .in_data(read_job_in),
+    .out_valid(buffer.read_valid),
+    .out_ready(buffer.read_ready),
+    .out_data(read_job_out),
+    // Fill level not used
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign buffer.read_handle = read_job_out.handle;
+
+  // Track each read until its data returns in the third clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_valid_q <= '0;
+    end else begin
       flight_valid_q <= {flight_valid_q[1:0], buffer.read_valid && buffer.read_ready};
     end
-    flight_channel_q <= {flight_channel_q[1:0], header_read ? 3'(read_index - READ_INDEX_W'(NUM_CAN)) : 3'(read_index)};
-    flight_slot_q <= {flight_slot_q[1:0], header_read ? 2'd3 : read_slot};
+    flight_channel_q <= {flight_channel_q[1:0], read_job_out.channel};
+    flight_slot_q <= {flight_slot_q[1:0], read_job_out.slot};
   end
 
   assign read_data_slot = flight_slot_q[2];
