@@ -114,11 +114,13 @@ module kgw_egress_sched_queues
   time_t window_end;
   logic window_active;
   time_t step_reference;
-  time_t [NUM_VCS-1:0] lane_ahead;
-  time_t [NUM_VCS-1:0] lane_since;
   logic check_valid;
   slot_t check_slot;
+  time_t check_time;
+  time_t check_now;
+  time_t check_reference;
   time_t check_ahead;
+  time_t check_since;
   logic check_before;
   logic check_stale;
 
@@ -410,19 +412,10 @@ module kgw_egress_sched_queues
     end
   end
 
-  // Measure each lane's container time from now and from the step, ahead of the lane choice. A head
+  // Take a container head's time with the clock's own times, and measure it a clock later. A head
   // taken in the step clock is measured from the stepped time itself.
   assign step_reference = step_valid ? now : step_time;
 
-  always_comb begin
-    for (int vc = 0; vc < NUM_VCS; vc++) begin
-      lane_ahead[vc] = lane_desc[vc].container_time - now;
-      lane_since[vc] = lane_desc[vc].container_time - step_reference;
-    end
-  end
-
-  // Judge a container head taken in the window a clock later. Its slot is popped in the clock
-  // after the tail at the earliest and its mark read a clock after the pop, when this write is in.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       check_valid <= 1'b0;
@@ -434,10 +427,17 @@ module kgw_egress_sched_queues
   always_ff @(posedge clk) begin
     if (allocate) begin
       check_slot <= slot_offered;
-      check_ahead <= lane_ahead[lane];
-      check_before <= lane_since[lane][TIME_W-1];
+      check_time <= lane_desc[lane].container_time;
+      check_now <= now;
+      check_reference <= step_reference;
     end
   end
+
+  // Judge the head in the clock after it was taken. Its slot is popped in the clock after the tail
+  // at the earliest and its mark read a clock after the pop, when this write is in.
+  assign check_ahead = check_time - check_now;
+  assign check_since = check_time - check_reference;
+  assign check_before = check_since[TIME_W-1];
 
   assign check_stale = check_valid && window_active
     && ((!check_ahead[TIME_W-1] && {1'b0, check_ahead} > stale_margin) || check_before);
