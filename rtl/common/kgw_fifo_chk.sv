@@ -85,10 +85,12 @@ module kgw_fifo_chk #(
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !head_moved);
 
-  // A registered head word equals the word at the read pointer
+  // A registered head word equals the word at the read pointer while it is offered
+  // An empty queue's head word is never read, and in four states it stays unknown until the
+  // first push.
   if (REGISTERED_HEAD) begin : g_registered_head
     a_head_register :
-    assert property (@(posedge clk) disable iff (!rst_n) running_q |-> out_data == head_data);
+    assert property (@(posedge clk) disable iff (!rst_n) running_q && out_valid |-> out_data == head_data);
   end
 
 endmodule
