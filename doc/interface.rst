@@ -593,6 +593,11 @@ port. The statistics chapter gives how a counter is selected and read.
      - The container time plus the stream's latency is more than
        2\ :sup:`31` - 1 ns after the time or more than 2\ :sup:`30` ns before
        it, so the whole container is discarded
+   * - 23
+     - Time step
+     - Egress scheduler
+     - A container that a time step takes out of its wait (egress scheduler
+       chapter, Time steps)
 
 Besides the drops, the counter sets hold frames in and out, the IEEE 802.1CB
 recovery counters, meter yellow marks, late launches, stale transmit
