@@ -251,8 +251,9 @@ each an interval, eight gate states and an operation (set, set and hold, set
 and release). Eight traffic class queues feed an express and a preemptable
 transmit engine. A frame starts only if it ends before its class's gate
 closes, a container never leaves before its container time, and the hold
-request rises the hold advance before each set-and-hold entry. A time step
-drops the containers built for the old time. The head
+request rises the hold advance before each set-and-hold entry. A step that
+restarts the schedule drops the containers of slots fired before it, which
+carry the count of restarts seen when they fired. The head
 frame of each class has its first cell staged, so the first word follows a
 gate opening within eight clocks.
 

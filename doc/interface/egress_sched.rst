@@ -518,42 +518,36 @@ A step arrives as ``time_bus.step_valid`` with ``step_offset``, in the clock
 in which ``linear_ns`` first shows the stepped time. The unit measures the
 step in that clock, and no entry advances and no frame starts in it.
 
-A step ends the wait of every container (``from_host`` = 0) whose head flit
-the unit accepted before the clock of ``step_valid`` and that has not started
-by then. Such a container is dropped when it reaches the head of its class,
-whatever its gate and container time, with one ``DROP_TIME_STEP`` event. Its
-cells are freed as for a frame dropped as oversize at the head, and the
-classes behind it go on as usual. This holds for every step and time set,
-forward or backward, of any size, because a container built for the old time
-can neither keep its window nor be sent without delaying the containers of
-the new time. Host frames are not affected. A container that is also over its
-class's length or window limit is counted as oversize instead. The packer
-never sets ``timestamp_request`` in a container (packer chapter, Building a
-container). Should a container carry it all the same, the drop raises no
-``timestamp_drop_valid``, because the host port reports that signal as an
-oversize drop, and the container gets no timestamp either.
+A step no longer than the cycle time leaves every container where it is.
+The gate list keeps its cycles (below), so a container whose time the step
+leaves to come is sent at its container time, in its window of the new time,
+as without the step. A forward step that passes a container's time makes it
+late. It starts as soon as its gate is open, and if the step also passed its
+window, it waits at the head of its class for the next opening, where it goes
+ahead of the containers of that opening.
 
-The packer can still deliver containers of slots fired before the step after
-it, from its queue of fired slots, the container being built and the copies
-waiting to be sent. With a packing lead that covers the build, as the packer
-chapter requires (Build time and packing lead), each of them reaches the unit
-before its container time in the old time, so within the firing lead after
-the step. The unit therefore also judges every container whose head flit it
-accepts from the clock of ``step_valid`` until ``linear_ns`` reaches the
-stepped time plus the margin ``PACKING_LEAD`` + 4,096 ns. It is dropped in the
-same way if its ``container_time`` lies more than the margin ahead of
-``linear_ns`` of the clock that accepts its head flit, or before the stepped
-time (``linear_ns`` in the clock of ``step_valid``), both in the 32-bit
-wrap-safe comparison.
-
-A container of a slot fired after the step never lies more than the firing
-lead ahead, and it lies before the stepped time only after a forward step,
-for a slot whose time the step skipped and whose window is gone as well. A
-container fired before the step lies at least the step ahead after a backward
-step longer than the margin, and before the stepped time after a forward step
-longer than the firing lead. One fired before a shorter step that passes both
-tests lies less than the margin ahead and is sent at its container time, in
-its window of the new time.
+A step that restarts the schedule ends the wait of every container
+(``from_host`` = 0) of a slot that the packer fired before the restart,
+wherever the container is. The packer writes into each copy's descriptor the
+number of ``cycle.restart`` pulses of that copy's port, modulo 8, that it had
+seen when the slot fired (packer chapter, Calendars and cycle counters), and
+the unit counts its own pulses in the same way. A container whose count
+differs from the unit's when its head flit is accepted, and every container
+whose head flit was accepted before the clock of the pulse and that has not
+started by then, is dropped when it reaches the head of its class, whatever
+its gate and container time, with one ``DROP_TIME_STEP`` event. Its cells are
+freed as for a frame dropped as oversize at the head, and the classes behind
+it go on as usual. Such a container was built for the schedule of the old
+time, so it could neither keep a window nor be sent without delaying the
+containers of the new time. The rule holds for every restart, forward or
+backward, whatever the size of the step, and it does not depend on the
+container time or on ``PACKING_LEAD``. Host frames are not affected. A
+container that is also over its class's length or window limit is counted as
+oversize instead. The packer never sets ``timestamp_request`` in a container
+(packer chapter, Building a container). Should a container carry it all the
+same, the drop raises no ``timestamp_drop_valid``, because the host port
+reports that signal as an oversize drop, and the container gets no timestamp
+either.
 
 The gate list takes a step as follows.
 
@@ -659,16 +653,13 @@ Limits
   rule was checked only at the reset increment of 3 ns per clock. With a much
   larger increment, a frame just inside the limit can miss every opening and
   wait at the head of its class.
-- The tests for containers delivered after a step read container times in 32
-  bits. A step that lies within the margin (``PACKING_LEAD`` + 4,096 ns) of a
-  nonzero multiple of 2^32 ns passes both, and a container of a slot fired
-  before it is then sent by the low 32 bits of its time. With a margin of the
-  cycle time or more, a backward step longer than the cycle but within the
-  margin restarts the schedule while such a container passes, and it delays the
-  slots that come round again by up to the margin. A ``PACKING_LEAD`` lowered
-  by more than 5,617 ns (the 4,096 ns and the intake allowance) within the
-  margin after a step can drop containers that the packer fired with the old
-  lead after the step.
+- A container whose slot fired before a restart is recognised by a count of
+  restarts modulo 8. More than seven restarts of a port while such a
+  container is on its way from the firing of its slot to the acceptance of its
+  head flit let it pass as a container of the new time.
+- A forward step that passes a container's whole window, without a restart,
+  leaves the container to wait for its class's next opening, where it delays
+  the containers of that opening by its own wire time.
 
 Verification
 ------------

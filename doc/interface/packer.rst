@@ -162,7 +162,10 @@ already passed before such a step come round again in the new time and fire
 as usual. A forward step passes over nothing, because every slot after it lies
 later. A restart leaves the queue of fired slots and the container being
 built as they are, so containers of slots fired before a step can reach the
-egress after it.
+egress after it. Each copy therefore carries, in the ``restart_count`` field
+of its descriptor, the number of ``restart`` pulses of its port, modulo 8,
+that the calendar had seen when its slot fired, and the egress scheduler drops
+it if its port has restarted since (egress scheduler chapter, Time steps).
 
 When ``change_armed`` is high, the counter swaps banks at ``next_base_time``.
 Every slot of the old bank whose time is before ``next_base_time`` fires, then,
