@@ -38,6 +38,7 @@ module kgw_eth_ingress
   localparam table_id_e METER_TABLE = (PORT == 0) ? TABLE_METER_A : TABLE_METER_B;
 
   localparam int TABLE_QUEUE_DEPTH = 2;
+  localparam int WRITE_QUEUE_DEPTH = 2;
 
   typedef struct packed {
     logic                    write;
@@ -46,6 +47,12 @@ module kgw_eth_ingress
     logic [8:0]              index;
     logic [TABLE_DATA_W-1:0] data;
   } table_request_t;
+
+  typedef struct packed {
+    logic                 source;
+    cell_t                handle;
+    logic [CELL_BITS-1:0] data;
+  } cell_write_t;
 
   // Init sweep
   logic [STREAM_W:0] sweep_count;
@@ -87,6 +94,11 @@ module kgw_eth_ingress
   logic write_owner;
   logic write_locked;
   logic write_pick;
+  logic write_offer;
+  logic write_taken;
+  cell_write_t write_in;
+  cell_write_t write_head;
+  logic [NUM_CONTEXTS-1:0][$clog2(WRITE_QUEUE_DEPTH+1)-1:0] writes_queued;
 
   // Shared stages
   logic lookup_busy;
@@ -186,6 +198,7 @@ module kgw_eth_ingress
       .write_ready(write_ready[index]),
       .write_handle(write_handle[index]),
       .write_data(write_data[index]),
+      .writes_queued(writes_queued[index] != '0),
       .handle_read(handle_read[index]),
       .handle_address(handle_address),
       .handle_data(handle_data[index]),
@@ -211,18 +224,17 @@ module kgw_eth_ingress
         alloc_owner <= alloc_pick;
         alloc_locked <= !buffer.alloc_ready;
       end
-      if (buffer.write_valid) begin
+      if (write_offer) begin
         write_owner <= write_pick;
-        write_locked <= !buffer.write_ready;
+        write_locked <= !write_taken;
       end
     end
   end
 
   assign buffer.alloc_valid = alloc_valid[alloc_pick];
   assign buffer.alloc_account = alloc_account[alloc_pick];
-  assign buffer.write_valid = write_valid[write_pick];
-  assign buffer.write_handle = write_handle[write_pick];
-  assign buffer.write_data = write_data[write_pick];
+  assign write_offer = write_valid[write_pick];
+  assign write_in = '{source: write_pick, handle: write_handle[write_pick], data: write_data[write_pick]};
   assign buffer.read_valid = 1'b0;
   assign buffer.read_handle = '0;
   assign buffer.link_write_valid = 1'b0;
@@ -235,7 +247,46 @@ module kgw_eth_ingress
     alloc_ready = '0;
     write_ready = '0;
     alloc_ready[alloc_pick] = buffer.alloc_ready;
-    write_ready[write_pick] = buffer.write_ready;
+    write_ready[write_pick] = write_taken;
+  end
+
+  // Queue cell writes in flops before the buffer manager
+  // The buffer manager arbitrates its clients in the clock of the request, so the context pick
+  // in front of it made a path through the bank arbiters into the other clients.
+  kgw_fifo #(
+    .WIDTH($bits(cell_write_t)),
+    .DEPTH(WRITE_QUEUE_DEPTH),
+    .REGISTERED_HEAD(1'b1)
+  ) u_write_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(write_offer),
+    .in_ready(write_taken),
+    .in_data(write_in),
+    .out_valid(buffer.write_valid),
+    .out_ready(buffer.write_ready),
+    .out_data(write_head),
+    // Fill level counted per context below
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign buffer.write_handle = write_head.handle;
+  assign buffer.write_data = write_head.data;
+
+  // Count each context's queued writes, which hold back its frame ends
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_queued <= '0;
+    end else begin
+      for (int index = 0; index < NUM_CONTEXTS; index++) begin
+        writes_queued[index] <= writes_queued[index]
+            + ($clog2(WRITE_QUEUE_DEPTH + 1))'(write_offer && write_taken && write_pick == 1'(index))
+            - ($clog2(WRITE_QUEUE_DEPTH + 1))'(buffer.write_valid && buffer.write_ready
+                                               && write_head.source == 1'(index));
+      end
+    end
   end
 
   // Identification and filters

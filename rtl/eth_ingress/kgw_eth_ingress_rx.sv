@@ -39,6 +39,7 @@ module kgw_eth_ingress_rx
   input  logic                     write_ready,
   output cell_t                    write_handle,
   output logic [CELL_BITS-1:0]     write_data,
+  input  logic                     writes_queued,
 
   // Handles of stored frames, read by the drain
   input  logic                     handle_read,
@@ -500,13 +501,14 @@ module kgw_eth_ingress_rx
     end
   end
 
-  // An overrun frame is reported with no header and no cells
+  // An overrun frame is reported with no header and no cells. A frame waits for the port's write
+  // queue to pass its cells to the buffer, so that no free or read of a cell overtakes its write.
   always_comb begin
     frame = info[retire_tag].record;
     frame_valid = 1'b0;
     if (info[retire_tag].busy) begin
       frame_valid = info[retire_tag].ended && info[retire_tag].looked_up && info[retire_tag].in_stage == '0
-                    && !lookup_outstanding;
+                    && !writes_queued && !lookup_outstanding;
     end else if (overruns != '0) begin
       frame_valid = 1'b1;
       frame = '0;
