@@ -30,6 +30,7 @@ module kgw_time_base
 
   localparam int unsigned HALF_W = LINEAR_W / 2;
   localparam int unsigned AMOUNT_W = INCREMENT_W + 1;
+  localparam int unsigned REST_W = LINEAR_W - AMOUNT_W;
 
   // Add a small amount to a 64-bit value as a sum of its width and a select of the rest
   // The rest and the rest plus one both start from the value alone, so the amount only
@@ -102,16 +103,6 @@ module kgw_time_base
     return {low[FRAC_HALF_W] ? high_carried : high_plain, low[FRAC_HALF_W-1:0]};
   endfunction
 
-  // Subtract a small amount from a 64-bit value, with the borrow out on top
-  function automatic logic [LINEAR_W:0] subtract_small(input logic [LINEAR_W-1:0] value,
-                                                       input logic [INCREMENT_W:0] amount);
-    logic [AMOUNT_W:0] low;
-    low = {1'b0, value[AMOUNT_W-1:0]} - {1'b0, amount};
-    return {low[AMOUNT_W] ? {1'b0, value[LINEAR_W-1:AMOUNT_W]} - 1'b1
-                          : {1'b0, value[LINEAR_W-1:AMOUNT_W]},
-            low[AMOUNT_W-1:0]};
-  endfunction
-
   // Add a small amount to a signed nanoseconds sum in the same way
   function automatic logic [NANOS_SUM_W-1:0] add_small_nanos(input logic [NANOS_SUM_W-1:0] value,
                                                              input logic [INCREMENT_W-1:0] amount);
@@ -145,6 +136,10 @@ module kgw_time_base
   logic [31:0] pulse_period;
   logic [31:0] pulse_width;
   logic pulse_enable;
+
+  // Step target bits above the amount, less one, and whether they are zero
+  logic [REST_W-1:0] target_rest_down_q;
+  logic target_rest_zero_q;
 
   // Scaled set time and step offset
   logic [LINEAR_W-1:0] set_linear_q;
@@ -372,6 +367,28 @@ module kgw_time_base
             low[AMOUNT_W-1:0]};
   endfunction
 
+  // Take the step target's upper bits less one from a register
+  // Target writes are refused while a step is armed or arming, and arming takes over 30 clocks,
+  // so the register has followed every write long before the threshold is compared.
+  always_ff @(posedge clk) begin
+    // Only the bits of the rest are used from the padded difference
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LINEAR_W-1:0] rest_down;
+    /* verilator lint_on UNUSEDSIGNAL */
+    rest_down = subtract_blocks(LINEAR_W'(step_target[LINEAR_W-1:AMOUNT_W]), LINEAR_W'(1));
+    target_rest_down_q <= rest_down[REST_W-1:0];
+    target_rest_zero_q <= step_target[LINEAR_W-1:AMOUNT_W] == '0;
+  end
+
+  // Subtract a small amount from the step target, with the borrow out on top
+  function automatic logic [LINEAR_W:0] subtract_from_target(input logic [INCREMENT_W:0] amount);
+    logic [AMOUNT_W:0] low;
+    low = {1'b0, step_target[AMOUNT_W-1:0]} - {1'b0, amount};
+    return {low[AMOUNT_W] ? {target_rest_zero_q, target_rest_down_q}
+                          : {1'b0, step_target[LINEAR_W-1:AMOUNT_W]},
+            low[AMOUNT_W-1:0]};
+  endfunction
+
   // Reload the constants from the increment of the next clock
   assign increment_ns_load = write_increment ? increment_written : increment_ns;
 
@@ -443,11 +460,11 @@ module kgw_time_base
     for (int c = 0; c < NUM_CARRIES; c++) begin
       if (write_increment) begin
         step_linear_add_q[c] <= add_small(step_linear_q, amount_written[c]);
-        step_threshold_q[c] <= subtract_small(step_target, amount_written[c]);
+        step_threshold_q[c] <= subtract_from_target(amount_written[c]);
         set_base_q[c] <= subtract_from_set(amount_written[c]);
       end else begin
         step_linear_add_q[c] <= add_small(step_linear_q, amount_kept[c]);
-        step_threshold_q[c] <= subtract_small(step_target, amount_kept[c]);
+        step_threshold_q[c] <= subtract_from_target(amount_kept[c]);
         set_base_q[c] <= subtract_from_set(amount_kept[c]);
       end
       for (int w = 0; w < NUM_WRAPS; w++) begin

@@ -51,8 +51,24 @@ module kgw_time_pulse
   assign since_high_zero = low_borrow ? (linear_high == edge_high_up) : (linear_high == edge_high);
 
   // The lower half of linear_ns minus the edge is at least the period when this three-input
-  // difference, plus 2^32 after a borrow, is not negative
-  assign beyond_period = {2'b00, linear_low} - {2'b00, edge_low} - {2'b00, period};
+  // difference, plus 2^32 after a borrow, is not negative. The difference is formed as a lower
+  // quarter and a select of the upper quarter for each borrow of 0, 1 or 2 out of it, to halve
+  // the carry chain ahead of the edge enables.
+  always_comb begin
+    logic [QUARTER_W+1:0] low_part;
+    logic [HALF_W-QUARTER_W+1:0] high_part[3];
+    low_part = {2'b00, linear_low[QUARTER_W-1:0]} - {2'b00, edge_low[QUARTER_W-1:0]}
+               - {2'b00, period[QUARTER_W-1:0]};
+    for (int borrow = 0; borrow < 3; borrow++) begin
+      high_part[borrow] = {2'b00, linear_low[HALF_W-1:QUARTER_W]} - {2'b00, edge_low[HALF_W-1:QUARTER_W]}
+                          - {2'b00, period[HALF_W-1:QUARTER_W]} - (HALF_W - QUARTER_W + 2)'(borrow);
+    end
+    unique case (low_part[QUARTER_W+1:QUARTER_W])
+      2'b00: beyond_period = {high_part[0], low_part[QUARTER_W-1:0]};
+      2'b11: beyond_period = {high_part[1], low_part[QUARTER_W-1:0]};
+      default: beyond_period = {high_part[2], low_part[QUARTER_W-1:0]};
+    endcase
+  end
   assign since_low_at_period = low_borrow ? !(beyond_period[HALF_W+1] && !beyond_period[HALF_W])
                                           : !beyond_period[HALF_W+1];
   assign edge_missed = edge_reached && (!since_high_zero || since_low_at_period);
