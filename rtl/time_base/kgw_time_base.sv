@@ -468,7 +468,8 @@ module kgw_time_base
         set_base_q[c] <= subtract_from_set(amount_kept[c]);
       end
       for (int w = 0; w < NUM_WRAPS; w++) begin
-        step_nanos_add_q[c][w] <= add_small_nanos(step_nanos_base[c][w], increment_ns_load);
+        step_nanos_add_q[c][w] <= write_increment ? add_small_nanos(step_nanos_base[c][w], increment_written)
+                                                  : add_small_nanos(step_nanos_base[c][w], increment_ns);
       end
     end
     for (int w = 0; w <= NUM_WRAPS; w++) begin
