@@ -59,6 +59,7 @@ module kgw_can_ingress
   logic table_issue;
   logic [TABLE_DATA_W-1:0] write_entry;
   op_t s1_op;
+  logic [NUM_WAYS-1:0][SLOT_W-1:0] s1_slot;
   op_t s3_op;
   action_t s3_action;
   logic [BUCKET_W-1:0] s3_bucket;
@@ -163,7 +164,8 @@ module kgw_can_ingress
     .pause_request(tables.pause_request),
     .paused(tables.paused),
     .verdict_pop(verdict_pop),
-    .issue_op(s1_op)
+    .issue_op(s1_op),
+    .issue_slot(s1_slot)
   );
 
   kgw_can_ingress_table_port u_table_port (
@@ -198,6 +200,7 @@ module kgw_can_ingress
     .init_active(init_active),
     .init_slot(init_slot),
     .s1_op(s1_op),
+    .s1_slot(s1_slot),
     .write_entry(write_entry),
     .s3_op(s3_op),
     .s3_action(s3_action),

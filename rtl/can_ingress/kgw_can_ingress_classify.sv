@@ -13,6 +13,7 @@ module kgw_can_ingress_classify
 
   // Operation from dispatch, and the entry of a table write
   input  op_t                           s1_op,
+  input  logic [NUM_WAYS-1:0][SLOT_W-1:0] s1_slot,
   input  logic [TABLE_DATA_W-1:0]       write_entry,
 
   // Third stage, read combinationally by the policer
@@ -35,12 +36,6 @@ module kgw_can_ingress_classify
 
   // First stage
   logic [KEY_W-1:0] s1_key;
-  // Only two 9-bit fields of each CRC index the ways
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] crc32;
-  logic [31:0] crc32c;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_WAYS-1:0][SLOT_W-1:0] hash_slot;
   logic [WAY_W-1:0] s1_way;
   logic s1_frame;
   logic s1_exact_op;
@@ -86,19 +81,8 @@ module kgw_can_ingress_classify
     return result;
   endfunction
 
-  // Hash the key of a frame
+  // Key of a frame, hashed by the dispatch
   assign s1_key = rule_key(s1_op.channel, s1_op.frame.header.ide, s1_op.frame.header.id);
-
-  kgw_hash u_hash (
-    .key({31'd0, s1_key}),
-    .crc32(crc32),
-    .crc32c(crc32c)
-  );
-
-  assign hash_slot[0] = crc32[8:0];
-  assign hash_slot[1] = crc32[20:12];
-  assign hash_slot[2] = crc32c[8:0];
-  assign hash_slot[3] = crc32c[20:12];
 
   // Address every way for a frame, one way for a table or walker access
   assign s1_frame = s1_op.valid && s1_op.kind == OP_FRAME;
@@ -121,7 +105,7 @@ module kgw_can_ingress_classify
       end else begin
         way_enable[way] = s1_frame || (s1_exact_op && s1_way == WAY_W'(way));
         way_write[way] = s1_exact_op && s1_op.kind == OP_WRITE && s1_way == WAY_W'(way);
-        way_addr[way] = s1_frame ? hash_slot[way] : s1_op.index[SLOT_W-1:0];
+        way_addr[way] = s1_frame ? s1_slot[way] : s1_op.index[SLOT_W-1:0];
       end
     end
   end
@@ -200,7 +184,7 @@ module kgw_can_ingress_classify
     s2_op.frame <= s1_op.frame;
     s2_op.op_time <= s1_op.op_time;
     s2_key <= s1_key;
-    s2_slot <= hash_slot;
+    s2_slot <= s1_slot;
     s2_match <= s1_frame ? s1_match : '0;
     s2_flop_entry <= s1_flop_entry;
   end

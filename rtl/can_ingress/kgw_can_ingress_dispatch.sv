@@ -29,8 +29,9 @@ module kgw_can_ingress_dispatch
   // Verdict queue credits
   input  logic                         verdict_pop,
 
-  // Operation entering the pipeline
-  output op_t                          issue_op
+  // Operation entering the pipeline, with the way slots of a frame's key
+  output op_t                          issue_op,
+  output logic [NUM_WAYS-1:0][SLOT_W-1:0] issue_slot
 );
 
   localparam int unsigned FLOOR_INPUTS = NUM_CAN + 1;
@@ -50,6 +51,11 @@ module kgw_can_ingress_dispatch
   logic [NUM_CAN-1:0] grant;
   logic [CAN_CH_W-1:0] grant_index;
   intake_frame_t granted_frame;
+  // Only two 9-bit fields of each CRC index the ways
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] crc32;
+  logic [31:0] crc32c;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   time_t floor_inputs[FLOOR_INPUTS];
   time_t floor_pairs[4];
@@ -104,6 +110,19 @@ module kgw_can_ingress_dispatch
 
   // Take the granted frame, keeping the index inside the array
   assign granted_frame = (grant_index < CAN_CH_W'(NUM_CAN)) ? frame_data[grant_index] : '0;
+
+  // Hash the granted frame's key, so that the rule RAM addresses start from a register
+  kgw_hash u_hash (
+    .key({31'd0, rule_key(grant_index, granted_frame.header.ide, granted_frame.header.id)}),
+    .crc32(crc32),
+    .crc32c(crc32c)
+  );
+
+  always_ff @(posedge clk) begin
+    if (frame_go) begin
+      issue_slot <= '{crc32c[20:12], crc32c[8:0], crc32[20:12], crc32[8:0]};
+    end
+  end
 
   // Issue one operation per clock
   always_ff @(posedge clk) begin

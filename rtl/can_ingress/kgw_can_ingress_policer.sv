@@ -246,6 +246,18 @@ module kgw_can_ingress_policer
   // An unlimited frame leaves its bucket alone
   assign s4_write = s4_bucket_op && !(s4.op.kind == OP_FRAME && profile_rdata.unlimited);
 
+  // Subtract two times as a lower half and a select of the upper half for its borrow
+  function automatic time_t subtract_halves(input time_t left, input time_t right);
+    localparam int unsigned LOW_W = TIME_W / 2;
+    logic [LOW_W:0] low;
+    logic [TIME_W-LOW_W-1:0] high_plain;
+    logic [TIME_W-LOW_W-1:0] high_borrowed;
+    low = {1'b0, left[LOW_W-1:0]} - {1'b0, right[LOW_W-1:0]};
+    high_plain = left[TIME_W-1:LOW_W] - right[TIME_W-1:LOW_W];
+    high_borrowed = left[TIME_W-1:LOW_W] - right[TIME_W-1:LOW_W] - 1'b1;
+    return {low[LOW_W] ? high_borrowed : high_plain, low[LOW_W-1:0]};
+  endfunction
+
   // Take the newest last-update time of this bucket still in flight
   // The difference to the stamp is formed for every source and selected afterwards, to keep the
   // one-hot select off the subtraction.
@@ -260,7 +272,7 @@ module kgw_can_ingress_policer
     s4_last_in = '0;
     s4_difference = '0;
     for (int source = 0; source < 6; source++) begin
-      s4_differences[source] = s4.op.op_time - s4_sources[source];
+      s4_differences[source] = subtract_halves(s4.op.op_time, s4_sources[source]);
       s4_last_in = s4_last_in | ({TIME_W{s4_source_select[source]}} & s4_sources[source]);
       s4_difference = s4_difference | ({TIME_W{s4_source_select[source]}} & s4_differences[source]);
     end
