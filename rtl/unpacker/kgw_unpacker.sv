@@ -99,6 +99,7 @@ module kgw_unpacker
   stream_t refused_stream;
   logic refused_second;
   logic copy_sent;
+  logic copy_sent_q;
   logic fanout_idle;
   logic container_free;
   logic container_free_held;
@@ -458,9 +459,12 @@ module kgw_unpacker
   end
 
   // Count sent and refused copies
+  // A queued copy is counted one clock late, from a register, because the copy is queued in the
+  // clock its last cell write is taken and that handshake comes through the buffer arbitration.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refused_second <= 1'b0;
+      copy_sent_q <= 1'b0;
       copies_sent <= '0;
       copies_refused <= '0;
     end else begin
@@ -468,7 +472,8 @@ module kgw_unpacker
         refused_second <= !refused_second;
         if (refused_second) copies_refused <= copies_refused + 1'b1;
       end
-      if (copy_sent) copies_sent <= copies_sent + 1'b1;
+      copy_sent_q <= copy_sent;
+      if (copy_sent_q) copies_sent <= copies_sent + 1'b1;
     end
   end
 
