@@ -15,97 +15,116 @@ module kgw_frer_eval
   output frer_tally_t tally
 );
 
+  typedef struct packed {
+    frer_state_t   result;
+    frer_verdict_e verdict;
+    frer_tally_t   tally;
+  } outcome_t;
+
   logic expired;
   tick_t age;
-  frer_state_t base;
-  logic [SEQ_W-1:0] delta;
-  logic [SEQ_W-1:0] back;
-  logic [SEQ_W-1:0] span;
-  logic [HISTORY_MAX-1:0] length_mask;
-  logic [HISTORY_MAX-1:0] leaving_mask;
-  logic [HISTORY_MAX-1:0] leaving_empty;
-  logic [LOST_W-1:0] lost_count;
-  logic [4:0] back_index;
-  logic [4:0] shift;
+  outcome_t kept;
+  outcome_t restarted;
 
-  // Apply the reset timeout first
-  assign age = now - operand.stamp;
-  assign expired = operand.config_fields.enable && !operand.take_any
-      && operand.config_fields.timeout != '0 && age >= tick_t'(operand.config_fields.timeout);
-  assign base = expired ? recovery_reset(operand) : operand;
+  // Evaluate the request against one state of the stream
+  function automatic outcome_t evaluate(input frer_state_t base);
+    logic [SEQ_W-1:0] delta;
+    logic [SEQ_W-1:0] back;
+    logic [SEQ_W-1:0] span;
+    logic [HISTORY_MAX-1:0] length_mask;
+    logic [HISTORY_MAX-1:0] leaving_mask;
+    logic [HISTORY_MAX-1:0] leaving_empty;
+    logic [LOST_W-1:0] lost_count;
+    logic [4:0] back_index;
+    logic [4:0] shift;
+    outcome_t outcome;
 
-  // Distance from the recovery sequence number
-  assign delta = request.sequence_number - base.recov_seq;
-  assign back = -delta;
-  assign span = delta[SEQ_W-1] ? back : delta;
-  assign back_index = back[4:0];
-  assign shift = delta[4:0];
+    // Distance from the recovery sequence number
+    delta = request.sequence_number - base.recov_seq;
+    back = -delta;
+    span = delta[SEQ_W-1] ? back : delta;
+    back_index = back[4:0];
+    shift = delta[4:0];
 
-  // Numbers leaving the history unseen
-  assign length_mask = ~({HISTORY_MAX{1'b1}} << base.config_fields.length);
-  assign leaving_mask = length_mask & ~(length_mask >> shift);
-  assign leaving_empty = leaving_mask & ~base.history;
+    // Numbers leaving the history unseen
+    length_mask = ~({HISTORY_MAX{1'b1}} << base.config_fields.length);
+    leaving_mask = length_mask & ~(length_mask >> shift);
+    leaving_empty = leaving_mask & ~base.history;
 
-  // Count the numbers lost
-  always_comb begin
+    // Count the numbers lost
     lost_count = '0;
     for (int bit_index = 0; bit_index < HISTORY_MAX; bit_index++) begin
       lost_count = lost_count + LOST_W'(leaving_empty[bit_index]);
     end
-  end
 
-  // Evaluate the request
-  always_comb begin
-    result = base;
-    verdict = FRER_PASS;
-    tally = '0;
-    tally.stream = request.stream;
-    tally.reset = expired;
+    outcome.result = base;
+    outcome.verdict = FRER_PASS;
+    outcome.tally = '0;
+    outcome.tally.stream = request.stream;
 
     unique case (request.op)
       OP_FRAME: begin
         if (!base.config_fields.enable) begin
-          verdict = FRER_PASS;
+          outcome.verdict = FRER_PASS;
         end else if (!request.has_tag) begin
-          tally.tagless = 1'b1;
+          outcome.tally.tagless = 1'b1;
         end else if (base.take_any) begin
-          result.take_any = 1'b0;
-          result.recov_seq = request.sequence_number;
-          result.history = HISTORY_MAX'(1);
-          result.stamp = now;
-          tally.passed = 1'b1;
+          outcome.result.take_any = 1'b0;
+          outcome.result.recov_seq = request.sequence_number;
+          outcome.result.history = HISTORY_MAX'(1);
+          outcome.result.stamp = now;
+          outcome.tally.passed = 1'b1;
         end else if (span >= SEQ_W'(base.config_fields.length)) begin
-          verdict = FRER_ROGUE;
-          tally.rogue = 1'b1;
+          outcome.verdict = FRER_ROGUE;
+          outcome.tally.rogue = 1'b1;
         end else if (delta[SEQ_W-1] || delta == '0) begin
           if (base.history[back_index]) begin
-            verdict = FRER_DISCARD;
-            tally.discarded = 1'b1;
+            outcome.verdict = FRER_DISCARD;
+            outcome.tally.discarded = 1'b1;
           end else begin
-            result.history[back_index] = 1'b1;
-            result.stamp = now;
-            tally.passed = 1'b1;
-            tally.out_of_order = 1'b1;
+            outcome.result.history[back_index] = 1'b1;
+            outcome.result.stamp = now;
+            outcome.tally.passed = 1'b1;
+            outcome.tally.out_of_order = 1'b1;
           end
         end else begin
-          result.history = ((base.history << shift) | HISTORY_MAX'(1)) & length_mask;
-          result.recov_seq = request.sequence_number;
-          result.stamp = now;
-          tally.passed = 1'b1;
-          tally.out_of_order = (delta != SEQ_W'(1));
-          tally.lost = lost_count;
+          outcome.result.history = ((base.history << shift) | HISTORY_MAX'(1)) & length_mask;
+          outcome.result.recov_seq = request.sequence_number;
+          outcome.result.stamp = now;
+          outcome.tally.passed = 1'b1;
+          outcome.tally.out_of_order = (delta != SEQ_W'(1));
+          outcome.tally.lost = lost_count;
         end
       end
 
       OP_TABLE_WRITE: begin
-        result = recovery_reset(base);
-        result.config_fields = request.config_fields;
-        tally.reset = 1'b1;
+        outcome.result = recovery_reset(base);
+        outcome.result.config_fields = request.config_fields;
+        outcome.tally.reset = 1'b1;
       end
 
       default: begin
       end
     endcase
+    return outcome;
+  endfunction
+
+  // Apply the reset timeout first
+  // The request is evaluated against the stored state and against its reset in parallel, and
+  // the timeout compare only picks the outcome, which keeps the age difference off the
+  // sequence number chain.
+  assign age = now - operand.stamp;
+  assign expired = operand.config_fields.enable && !operand.take_any
+      && operand.config_fields.timeout != '0 && age >= tick_t'(operand.config_fields.timeout);
+
+  assign kept = evaluate(operand);
+  assign restarted = evaluate(recovery_reset(operand));
+
+  always_comb begin
+    result = expired ? restarted.result : kept.result;
+    verdict = expired ? restarted.verdict : kept.verdict;
+    tally = expired ? restarted.tally : kept.tally;
+    tally.reset = expired || tally.reset;
   end
 
 endmodule
