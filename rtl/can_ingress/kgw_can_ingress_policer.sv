@@ -86,6 +86,9 @@ module kgw_can_ingress_policer
   logic s6_unlimited;
   logic s7_unlimited;
   time_t s5_last;
+  time_t s5_last_in;
+  time_t s5_difference;
+  logic s5_ahead;
   time_t s6_last;
   time_t s7_last;
   time_t s5_elapsed;
@@ -119,9 +122,6 @@ module kgw_can_ingress_policer
   time_t [5:0] s4_sources;
   time_t [5:0] s4_differences;
   logic [5:0] s4_source_select;
-  logic s4_ahead;
-  time_t s4_last;
-  time_t s4_elapsed;
   logic [RECORD_LEN_W-1:0] s4_bytes;
 
   // Sixth stage
@@ -246,18 +246,6 @@ module kgw_can_ingress_policer
   // An unlimited frame leaves its bucket alone
   assign s4_write = s4_bucket_op && !(s4.op.kind == OP_FRAME && profile_rdata.unlimited);
 
-  // Subtract two times as a lower half and a select of the upper half for its borrow
-  function automatic time_t subtract_halves(input time_t left, input time_t right);
-    localparam int unsigned LOW_W = TIME_W / 2;
-    logic [LOW_W:0] low;
-    logic [TIME_W-LOW_W-1:0] high_plain;
-    logic [TIME_W-LOW_W-1:0] high_borrowed;
-    low = {1'b0, left[LOW_W-1:0]} - {1'b0, right[LOW_W-1:0]};
-    high_plain = left[TIME_W-1:LOW_W] - right[TIME_W-1:LOW_W];
-    high_borrowed = left[TIME_W-1:LOW_W] - right[TIME_W-1:LOW_W] - 1'b1;
-    return {low[LOW_W] ? high_borrowed : high_plain, low[LOW_W-1:0]};
-  endfunction
-
   // Take the newest last-update time of this bucket still in flight
   // The difference to the stamp is formed for every source and selected afterwards, to keep the
   // one-hot select off the subtraction.
@@ -272,16 +260,12 @@ module kgw_can_ingress_policer
     s4_last_in = '0;
     s4_difference = '0;
     for (int source = 0; source < 6; source++) begin
-      s4_differences[source] = subtract_halves(s4.op.op_time, s4_sources[source]);
+      s4_differences[source] = s4.op.op_time - s4_sources[source];
       s4_last_in = s4_last_in | ({TIME_W{s4_source_select[source]}} & s4_sources[source]);
       s4_difference = s4_difference | ({TIME_W{s4_source_select[source]}} & s4_differences[source]);
     end
   end
 
-  // A stamp older than the last update counts as no elapsed time
-  assign s4_ahead = !s4_difference[TIME_W-1];
-  assign s4_elapsed = s4_ahead ? s4_difference : '0;
-  assign s4_last = (s4.op.kind == OP_WRITE || s4_ahead) ? s4.op.op_time : s4_last_in;
   assign s4_bytes = record_bytes(s4.op.frame.header.dlc, s4.op.frame.header.fdf);
 
   // Stage 4 to 5
@@ -307,13 +291,20 @@ module kgw_can_ingress_policer
     s5.action <= s4.action;
     s5.forward <= s4.forward;
     s5_unlimited <= profile_rdata.unlimited;
-    s5_last <= s4_last;
-    s5_elapsed <= s4_elapsed;
+    s5_last_in <= s4_last_in;
+    s5_difference <= s4_difference;
     s5_tokens <= bucket_rdata.tokens;
     s5_rate <= profile_rdata.rate;
     s5_burst <= profile_rdata.burst;
     s5_bytes <= s4_bytes;
   end
+
+  // A stamp older than the last update counts as no elapsed time
+  // The sign is taken from the registered difference, so that it does not drive the wide
+  // selects at the end of the read stage's carry chain.
+  assign s5_ahead = !s5_difference[TIME_W-1];
+  assign s5_elapsed = s5_ahead ? s5_difference : '0;
+  assign s5_last = (s5.op.kind == OP_WRITE || s5_ahead) ? s5.op.op_time : s5_last_in;
 
   // Stage 5 to 6 with partial products and scaled limits
   always_ff @(posedge clk) begin
