@@ -43,6 +43,7 @@ module kgw_eth_ingress_lookup
   logic last_context;
   logic [KEY_W-1:0] key;
   logic [NUM_CONTEXTS-1:0][NUM_WAYS-1:0][WAY_SLOT_W-1:0] context_slot;
+  logic [NUM_CONTEXTS-1:0][NUM_WAYS-1:0][WAY_SLOT_W-1:0] context_slot_q;
   logic [NUM_WAYS-1:0][WAY_SLOT_W-1:0] way_slot;
 
   logic [NUM_WAYS-1:0] id_enable;
@@ -120,7 +121,13 @@ module kgw_eth_ingress_lookup
     assign context_slot[index][3] = crc32c[18:12];
   end
 
-  assign way_slot = context_slot[grant_context];
+  // Register the slots, so that the hash leaves from flops
+  // A context offers its key no earlier than one clock after loading it.
+  always_ff @(posedge clk) begin
+    context_slot_q <= context_slot;
+  end
+
+  assign way_slot = context_slot_q[grant_context];
 
   // Identification RAMs, one per way
   assign written_filter = '{

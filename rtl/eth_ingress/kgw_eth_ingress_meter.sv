@@ -237,10 +237,26 @@ module kgw_eth_ingress_meter
   end
 
   // Measure the elapsed time, taking a negative one as zero
+  // The time since each of the three stamps the pick can take is formed before the pick, so
+  // the forwarding compares do not wait in front of the 32-bit difference.
   always_ff @(posedge clk) begin
+    time_t last[3];
+    time_t since[3];
+    logic [1:0] pick;
+    last = '{ram_state.last, retired_state.last, stamp4};
+    for (int source = 0; source < 3; source++) begin
+      since[source] = now - last[source];
+    end
+    pick = 2'd0;
+    if (retired_valid && retired_index == stage1.index) begin
+      pick = 2'd1;
+    end
+    if (stage4.valid && stage4.op != METER_OP_READ && stage4.index == stage1.index) begin
+      pick = 2'd2;
+    end
     state2 <= selected;
-    stamp2 <= time_reached(now, selected.last) ? now : selected.last;
-    elapsed2 <= time_reached(now, selected.last) ? now - selected.last : '0;
+    stamp2 <= !since[pick][TIME_W-1] ? now : last[pick];
+    elapsed2 <= !since[pick][TIME_W-1] ? since[pick] : '0;
   end
 
   // Split the state by bucket
