@@ -42,7 +42,6 @@ module kgw_eth_ingress_lookup
   logic grant_context;
   logic last_context;
   logic [KEY_W-1:0] key;
-  logic [NUM_CONTEXTS-1:0][NUM_WAYS-1:0][WAY_SLOT_W-1:0] context_slot;
   logic [NUM_CONTEXTS-1:0][NUM_WAYS-1:0][WAY_SLOT_W-1:0] context_slot_q;
   logic [NUM_WAYS-1:0][WAY_SLOT_W-1:0] way_slot;
 
@@ -102,29 +101,40 @@ module kgw_eth_ingress_lookup
 
   // Hash both contexts' keys and pick the slots after the grant, so that the grant does not
   // wait in front of the hash on its way to the RAM addresses
+  // The CRC is linear, so each half of the key is hashed with the other half zero, the way slot
+  // bits of both are registered, and the next clock combines them with the hash of a zero key.
+  // A context offers its key no earlier than two clocks after loading it.
   for (genvar index = 0; index < NUM_CONTEXTS; index++) begin : g_hash
     // Only the way slot bits of the hashes are used
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [31:0] crc32;
-    logic [31:0] crc32c;
+    logic [2:0][31:0] crc32;
+    logic [2:0][31:0] crc32c;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [2:0][NUM_WAYS-1:0][WAY_SLOT_W-1:0] part_slot;
+    logic [1:0][NUM_WAYS-1:0][WAY_SLOT_W-1:0] part_slot_q;
+    logic [2:0][63:0] part_key;
 
-    kgw_hash u_hash (
-      .key(request_key[index]),
-      .crc32(crc32),
-      .crc32c(crc32c)
-    );
+    assign part_key[0] = {32'd0, request_key[index][31:0]};
+    assign part_key[1] = {request_key[index][63:32], 32'd0};
+    assign part_key[2] = '0;
 
-    assign context_slot[index][0] = crc32[6:0];
-    assign context_slot[index][1] = crc32[18:12];
-    assign context_slot[index][2] = crc32c[6:0];
-    assign context_slot[index][3] = crc32c[18:12];
-  end
+    for (genvar part = 0; part < 3; part++) begin : g_part
+      kgw_hash u_hash (
+        .key(part_key[part]),
+        .crc32(crc32[part]),
+        .crc32c(crc32c[part])
+      );
 
-  // Register the slots, so that the hash leaves from flops
-  // A context offers its key no earlier than one clock after loading it.
-  always_ff @(posedge clk) begin
-    context_slot_q <= context_slot;
+      assign part_slot[part][0] = crc32[part][6:0];
+      assign part_slot[part][1] = crc32[part][18:12];
+      assign part_slot[part][2] = crc32c[part][6:0];
+      assign part_slot[part][3] = crc32c[part][18:12];
+    end
+
+    always_ff @(posedge clk) begin
+      part_slot_q <= part_slot[1:0];
+      context_slot_q[index] <= part_slot_q[0] ^ part_slot_q[1] ^ part_slot[2];
+    end
   end
 
   assign way_slot = context_slot_q[grant_context];
