@@ -30,14 +30,12 @@ module kgw_can_ingress_stats
 
   logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] malformed_pending;
   logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] overflow_pending;
-  logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] malformed_kept;
-  logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] malformed_taken;
-  logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] overflow_kept;
-  logic [NUM_CAN-1:0][PENDING_COUNT_W-1:0] overflow_taken;
   logic [NUM_CAN-1:0][1:0] malformed_count_q;
   logic [NUM_CAN-1:0] overflow_q;
   logic [NUM_CAN-1:0] malformed_served;
   logic [NUM_CAN-1:0] overflow_served;
+  logic [NUM_CAN-1:0] malformed_served_q;
+  logic [NUM_CAN-1:0] overflow_served_q;
 
   logic [NUM_SOURCES_LOCAL-1:0] request;
   logic [NUM_SOURCES_LOCAL-1:0] grant;
@@ -65,12 +63,12 @@ module kgw_can_ingress_stats
     .count(report_level)
   );
 
-  // Collect the requests
+  // Collect the requests, leaving out an event served in the last clock
   always_comb begin
     request[0] = report_valid;
     for (int channel = 0; channel < NUM_CAN; channel++) begin
-      request[1+channel] = malformed_pending[channel] != '0;
-      request[1+NUM_CAN+channel] = overflow_pending[channel] != '0;
+      request[1+channel] = malformed_pending[channel] != PENDING_COUNT_W'(malformed_served_q[channel]);
+      request[1+NUM_CAN+channel] = overflow_pending[channel] != PENDING_COUNT_W'(overflow_served_q[channel]);
     end
   end
 
@@ -138,33 +136,27 @@ module kgw_can_ingress_stats
 
   // Intake drops waiting for the port
   // The drops are registered before the sums, because they are decoded from the handover
-  // ports in the same clock. Both sums, with and without the served event, are formed from
-  // registers, and the grant only selects between them, to keep the arbiter off the carry chain.
-  always_comb begin
-    for (int channel = 0; channel < NUM_CAN; channel++) begin
-      malformed_kept[channel] = malformed_pending[channel] + PENDING_COUNT_W'(malformed_count_q[channel]);
-      malformed_taken[channel] = malformed_pending[channel] + PENDING_COUNT_W'(malformed_count_q[channel])
-                                 - PENDING_COUNT_W'(1);
-      overflow_kept[channel] = overflow_pending[channel] + PENDING_COUNT_W'(overflow_q[channel]);
-      overflow_taken[channel] = overflow_pending[channel] + PENDING_COUNT_W'(overflow_q[channel])
-                                - PENDING_COUNT_W'(1);
-    end
-  end
-
+  // ports in the same clock. A served event is taken off the count one clock later, from a
+  // register, so the arbiter does not drive the carry chains of the counts, and the requests
+  // leave it out meanwhile.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       malformed_count_q <= '0;
       overflow_q <= '0;
+      malformed_served_q <= '0;
+      overflow_served_q <= '0;
       malformed_pending <= '0;
       overflow_pending <= '0;
     end else begin
       malformed_count_q <= malformed_count;
       overflow_q <= overflow;
+      malformed_served_q <= malformed_served;
+      overflow_served_q <= overflow_served;
       for (int channel = 0; channel < NUM_CAN; channel++) begin
-        malformed_pending[channel] <= malformed_served[channel] ? malformed_taken[channel]
-                                                                : malformed_kept[channel];
-        overflow_pending[channel] <= overflow_served[channel] ? overflow_taken[channel]
-                                                              : overflow_kept[channel];
+        malformed_pending[channel] <= malformed_pending[channel] + PENDING_COUNT_W'(malformed_count_q[channel])
+                                      - PENDING_COUNT_W'(malformed_served_q[channel]);
+        overflow_pending[channel] <= overflow_pending[channel] + PENDING_COUNT_W'(overflow_q[channel])
+                                     - PENDING_COUNT_W'(overflow_served_q[channel]);
       end
     end
   end
