@@ -43,13 +43,14 @@ module kgw_time_base
             low[AMOUNT_W-1:0]};
   endfunction
 
-  // Add two 64-bit values as a 32-bit sum and a select of the upper half sums
+  // Add two 64-bit values and a carry as a 32-bit sum and a select of the upper half sums
   function automatic logic [LINEAR_W-1:0] add_halves(input logic [LINEAR_W-1:0] left,
-                                                     input logic [LINEAR_W-1:0] right);
+                                                     input logic [LINEAR_W-1:0] right,
+                                                     input logic carry_in);
     logic [HALF_W:0] low;
     logic [HALF_W-1:0] high_plain;
     logic [HALF_W-1:0] high_carried;
-    low = {1'b0, left[HALF_W-1:0]} + {1'b0, right[HALF_W-1:0]};
+    low = {1'b0, left[HALF_W-1:0]} + {1'b0, right[HALF_W-1:0]} + (HALF_W + 1)'(carry_in);
     high_plain = left[LINEAR_W-1:HALF_W] + right[LINEAR_W-1:HALF_W];
     high_carried = left[LINEAR_W-1:HALF_W] + right[LINEAR_W-1:HALF_W] + 1'b1;
     return {low[HALF_W] ? high_carried : high_plain, low[HALF_W-1:0]};
@@ -58,16 +59,18 @@ module kgw_time_base
   localparam int unsigned BLOCK_W = 16;
   localparam int unsigned NUM_BLOCKS = LINEAR_W / BLOCK_W;
 
-  // Subtract two 64-bit values in 16-bit blocks, each block's borrow picking the next difference
+  // Subtract two 64-bit values and a borrow in 16-bit blocks, each block's borrow picking the
+  // next difference
   // The set offset is formed from linear_q in the clock it is loaded, and a 32-bit borrow chain
   // ahead of the upper half select does not fit the clock there.
   function automatic logic [LINEAR_W-1:0] subtract_blocks(input logic [LINEAR_W-1:0] left,
-                                                          input logic [LINEAR_W-1:0] right);
+                                                          input logic [LINEAR_W-1:0] right,
+                                                          input logic borrow_in);
     logic [BLOCK_W:0] plain;
     logic [BLOCK_W:0] borrowed;
     logic borrow;
     logic [LINEAR_W-1:0] difference;
-    borrow = 1'b0;
+    borrow = borrow_in;
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       plain = {1'b0, left[b*BLOCK_W+:BLOCK_W]} - {1'b0, right[b*BLOCK_W+:BLOCK_W]};
       borrowed = {1'b0, left[b*BLOCK_W+:BLOCK_W]} - {1'b0, right[b*BLOCK_W+:BLOCK_W]} - 1'b1;
@@ -168,7 +171,7 @@ module kgw_time_base
   logic signed [NANOS_SUM_W-1:0] step_nanos_base[NUM_CARRIES][NUM_WRAPS];
   logic signed [SECONDS_W-1:0] step_seconds_add_q[NUM_WRAPS+1];
   logic [SECONDS_HIGH_W-1:0] step_seconds_high_up_q[NUM_WRAPS+1];
-  logic [LINEAR_W-1:0] step_linear_add_q[NUM_CARRIES];
+  logic [LINEAR_W-1:0] step_linear_add_q;
   logic [LINEAR_W:0] step_threshold_q[NUM_CARRIES];
   logic step_wrap_always_q[NUM_WRAPS];
   logic step_wrap_never_q[NUM_WRAPS];
@@ -176,7 +179,7 @@ module kgw_time_base
   logic [WINDOW_HIGH_W-1:0] step_bound_high_less_q[NUM_WRAPS];
   logic [WINDOW_HIGH_W-1:0] step_bound_high_less_two_q[NUM_WRAPS];
   logic [WINDOW_W-1:0] step_bound_low_q[NUM_WRAPS];
-  logic [LINEAR_W-1:0] set_base_q[NUM_CARRIES];
+  logic [LINEAR_W-1:0] set_base_q;
 
   // Signed step offset parts
   logic signed [NANOS_SUM_W-1:0] step_nanos_signed;
@@ -223,9 +226,9 @@ module kgw_time_base
   logic [SECONDS_HIGH_W-1:0] set_high_up_q[NUM_WRAPS];
   logic seconds_rolled_q;
   logic set_applied_q;
-  logic [LINEAR_W-1:0] linear_stepped[NUM_CARRIES];
+  logic [LINEAR_W-1:0] linear_stepped;
   logic step_reached[NUM_CARRIES];
-  logic [LINEAR_W-1:0] set_offset[NUM_CARRIES];
+  logic [LINEAR_W-1:0] set_offset;
   logic [1:0] wrap_select;
   logic apply_set;
   logic apply_step;
@@ -375,7 +378,7 @@ module kgw_time_base
     /* verilator lint_off UNUSEDSIGNAL */
     logic [LINEAR_W-1:0] rest_down;
     /* verilator lint_on UNUSEDSIGNAL */
-    rest_down = subtract_blocks(LINEAR_W'(step_target[LINEAR_W-1:AMOUNT_W]), LINEAR_W'(1));
+    rest_down = subtract_blocks(LINEAR_W'(step_target[LINEAR_W-1:AMOUNT_W]), '0, 1'b1);
     target_rest_down_q <= rest_down[REST_W-1:0];
     target_rest_zero_q <= step_target[LINEAR_W-1:AMOUNT_W] == '0;
   end
@@ -457,15 +460,18 @@ module kgw_time_base
 
   always_ff @(posedge clk) begin
     increment_plus_one_q <= {1'b0, increment_ns_next} + 1'b1;
+    if (write_increment) begin
+      step_linear_add_q <= add_small(step_linear_q, amount_written[0]);
+      set_base_q <= subtract_from_set(amount_written[0]);
+    end else begin
+      step_linear_add_q <= add_small(step_linear_q, amount_kept[0]);
+      set_base_q <= subtract_from_set(amount_kept[0]);
+    end
     for (int c = 0; c < NUM_CARRIES; c++) begin
       if (write_increment) begin
-        step_linear_add_q[c] <= add_small(step_linear_q, amount_written[c]);
         step_threshold_q[c] <= subtract_from_target(amount_written[c]);
-        set_base_q[c] <= subtract_from_set(amount_written[c]);
       end else begin
-        step_linear_add_q[c] <= add_small(step_linear_q, amount_kept[c]);
         step_threshold_q[c] <= subtract_from_target(amount_kept[c]);
-        set_base_q[c] <= subtract_from_set(amount_kept[c]);
       end
       for (int w = 0; w < NUM_WRAPS; w++) begin
         step_nanos_add_q[c][w] <= write_increment ? add_small_nanos(step_nanos_base[c][w], increment_written)
@@ -558,10 +564,8 @@ module kgw_time_base
       nanos_plain[c] = {1'b0, nanos_window_sum[c][WINDOW_W] ? window_up : nanos_q[NANOS_W-1:WINDOW_W],
                         nanos_window_sum[c][WINDOW_W-1:0]};
       nanos_wrap[c] = nanos_in_last_window && nanos_window_sum[c][WINDOW_W];
-      linear_stepped[c] = add_halves(linear_q, step_linear_add_q[c]);
       step_reached[c] = step_threshold_q[c][LINEAR_W]
                         || at_least_halves(linear_q, step_threshold_q[c][LINEAR_W-1:0]);
-      set_offset[c] = subtract_blocks(set_base_q[c], linear_q);
       for (int w = 0; w < NUM_WRAPS; w++) begin
         nanos_stepped[c][w] = nanos_q + step_nanos_add_q[c][w][NANOS_W-1:0];
         window_low_reached[c][w] = nanos_window_sum[c][WINDOW_W-1:0] >= step_bound_low_q[w];
@@ -621,6 +625,11 @@ module kgw_time_base
     end
   end
 
+  // Step and set sums for a carry of one are one more and one less than those for no carry, so
+  // the carry goes in at the bottom of one sum instead of picking between two.
+  assign linear_stepped = add_halves(linear_q, step_linear_add_q, carry);
+  assign set_offset = subtract_blocks(set_base_q, linear_q, carry);
+
   // Pick the wrap whose nanoseconds land in range
   always_comb begin
     if (step_wrap_fits[carry][3]) begin
@@ -659,12 +668,12 @@ module kgw_time_base
         nanos_q <= set_nanos;
         fraction_q <= '0;
         linear_q <= set_linear_q;
-        step_offset_q <= set_offset[carry];
+        step_offset_q <= set_offset;
       end else if (apply_step) begin
         seconds_q <= seconds_stepped[wrap_select];
         nanos_q <= nanos_stepped[carry][wrap_select];
         fraction_q <= fraction_sum;
-        linear_q <= linear_stepped[carry];
+        linear_q <= linear_stepped;
         step_offset_q <= step_linear_q;
       end else begin
         fraction_q <= fraction_sum;
