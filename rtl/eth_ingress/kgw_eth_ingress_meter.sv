@@ -94,6 +94,9 @@ module kgw_eth_ingress_meter
   time_t stamp3;
   time_t stamp4;
   time_t elapsed2;
+  time_t since2;
+  time_t last2;
+  time_t now2;
 
   logic [RATE_W-1:0] rate2[NUM_BUCKETS];
   logic [BURST_W-1:0] burst2[NUM_BUCKETS];
@@ -237,27 +240,17 @@ module kgw_eth_ingress_meter
   end
 
   // Measure the elapsed time, taking a negative one as zero
-  // The time since each of the three stamps the pick can take is formed before the pick, so
-  // the forwarding compares do not wait in front of the 32-bit difference.
+  // The difference is registered whole and its sign picks the stamp and the elapsed time in the
+  // next stage, so that the sign does not drive the wide selects behind the carry chain.
   always_ff @(posedge clk) begin
-    time_t last[3];
-    time_t since[3];
-    logic [1:0] pick;
-    last = '{ram_state.last, retired_state.last, stamp4};
-    for (int source = 0; source < 3; source++) begin
-      since[source] = now - last[source];
-    end
-    pick = 2'd0;
-    if (retired_valid && retired_index == stage1.index) begin
-      pick = 2'd1;
-    end
-    if (stage4.valid && stage4.op != METER_OP_READ && stage4.index == stage1.index) begin
-      pick = 2'd2;
-    end
     state2 <= selected;
-    stamp2 <= !since[pick][TIME_W-1] ? now : last[pick];
-    elapsed2 <= !since[pick][TIME_W-1] ? since[pick] : '0;
+    since2 <= now - selected.last;
+    last2 <= selected.last;
+    now2 <= now;
   end
+
+  assign stamp2 = !since2[TIME_W-1] ? now2 : last2;
+  assign elapsed2 = !since2[TIME_W-1] ? since2 : '0;
 
   // Split the state by bucket
   assign rate2[COMMITTED] = state2.rates.cir;

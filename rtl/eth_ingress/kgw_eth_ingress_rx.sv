@@ -82,7 +82,7 @@ module kgw_eth_ingress_rx
   logic lookup_tag_next;
   logic [47:0] lookup_destination_q;
   logic [11:0] lookup_vid_q;
-  logic [1:0] key_loaded;
+  logic key_loaded;
   logic parse_start;
   logic start_tag;
   logic current_tracked;
@@ -221,9 +221,9 @@ module kgw_eth_ingress_rx
   end
 
   // Identify frames in arrival order, one at a time
-  // A key loaded from the parse is held back for two clocks, while the lookup hashes it.
+  // A key loaded from the parse is held back for one clock, while the lookup registers its hash.
   assign lookup_valid = info[lookup_tag].busy && info[lookup_tag].parsed && !info[lookup_tag].looked_up
-                        && !lookup_outstanding && key_loaded == '0;
+                        && !lookup_outstanding && !key_loaded;
   // The key of the frame at lookup_tag is kept in a register, so that the hash behind it starts
   // from a register: it takes the parse of that frame, or the other frame's header when the
   // lookup moves on. A first beat clears a frame's header only while it is not yet parsed, and
@@ -233,9 +233,9 @@ module kgw_eth_ingress_rx
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      key_loaded <= '0;
+      key_loaded <= 1'b0;
     end else begin
-      key_loaded <= {key_loaded[0], parse_start && start_tag == lookup_tag_next};
+      key_loaded <= parse_start && start_tag == lookup_tag_next;
     end
   end
 
