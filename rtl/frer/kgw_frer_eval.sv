@@ -26,8 +26,11 @@ module kgw_frer_eval
   outcome_t kept;
   outcome_t restarted;
 
-  // Evaluate the request against one state of the stream
-  function automatic outcome_t evaluate(input frer_state_t base);
+  // Evaluate a request against one state of the stream
+  // The context and register marks of the request are not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic outcome_t evaluate(input frer_request_t job, input frer_state_t base, input tick_t tick_now);
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [SEQ_W-1:0] delta;
     logic [SEQ_W-1:0] back;
     logic [SEQ_W-1:0] span;
@@ -40,7 +43,7 @@ module kgw_frer_eval
     outcome_t outcome;
 
     // Distance from the recovery sequence number
-    delta = request.sequence_number - base.recov_seq;
+    delta = job.sequence_number - base.recov_seq;
     back = -delta;
     span = delta[SEQ_W-1] ? back : delta;
     back_index = back[4:0];
@@ -60,19 +63,19 @@ module kgw_frer_eval
     outcome.result = base;
     outcome.verdict = FRER_PASS;
     outcome.tally = '0;
-    outcome.tally.stream = request.stream;
+    outcome.tally.stream = job.stream;
 
-    unique case (request.op)
+    unique case (job.op)
       OP_FRAME: begin
         if (!base.config_fields.enable) begin
           outcome.verdict = FRER_PASS;
-        end else if (!request.has_tag) begin
+        end else if (!job.has_tag) begin
           outcome.tally.tagless = 1'b1;
         end else if (base.take_any) begin
           outcome.result.take_any = 1'b0;
-          outcome.result.recov_seq = request.sequence_number;
+          outcome.result.recov_seq = job.sequence_number;
           outcome.result.history = HISTORY_MAX'(1);
-          outcome.result.stamp = now;
+          outcome.result.stamp = tick_now;
           outcome.tally.passed = 1'b1;
         end else if (span >= SEQ_W'(base.config_fields.length)) begin
           outcome.verdict = FRER_ROGUE;
@@ -83,14 +86,14 @@ module kgw_frer_eval
             outcome.tally.discarded = 1'b1;
           end else begin
             outcome.result.history[back_index] = 1'b1;
-            outcome.result.stamp = now;
+            outcome.result.stamp = tick_now;
             outcome.tally.passed = 1'b1;
             outcome.tally.out_of_order = 1'b1;
           end
         end else begin
           outcome.result.history = ((base.history << shift) | HISTORY_MAX'(1)) & length_mask;
-          outcome.result.recov_seq = request.sequence_number;
-          outcome.result.stamp = now;
+          outcome.result.recov_seq = job.sequence_number;
+          outcome.result.stamp = tick_now;
           outcome.tally.passed = 1'b1;
           outcome.tally.out_of_order = (delta != SEQ_W'(1));
           outcome.tally.lost = lost_count;
@@ -99,7 +102,7 @@ module kgw_frer_eval
 
       OP_TABLE_WRITE: begin
         outcome.result = recovery_reset(base);
-        outcome.result.config_fields = request.config_fields;
+        outcome.result.config_fields = job.config_fields;
         outcome.tally.reset = 1'b1;
       end
 
@@ -117,8 +120,8 @@ module kgw_frer_eval
   assign expired = operand.config_fields.enable && !operand.take_any
       && operand.config_fields.timeout != '0 && age >= tick_t'(operand.config_fields.timeout);
 
-  assign kept = evaluate(operand);
-  assign restarted = evaluate(recovery_reset(operand));
+  assign kept = evaluate(request, operand, now);
+  assign restarted = evaluate(request, recovery_reset(operand), now);
 
   always_comb begin
     result = expired ? restarted.result : kept.result;
