@@ -203,7 +203,7 @@ nanoseconds a bucket gains ``rate * d`` tokens, where the rate is in bytes
 per microsecond with 16 fraction bits.
 
 A frame is metered at the time ``t`` of ``monotonic_ns`` in the meter's
-read stage, about ten clocks after the frame's last beat. Let ``T`` be the
+read stage, about eleven clocks after the frame's last beat. Let ``T`` be the
 last update time. If ``t`` is at or after ``T`` (32-bit wrap-safe), both
 buckets gain the refill of ``t - T`` and ``T`` becomes ``t``. Otherwise no
 refill is added. Each bucket is then capped at its size. The frame is green

@@ -162,7 +162,7 @@ the contexts but never loses an event.
 Frames of one stream on different contexts are judged in the order in which
 their recovery requests are admitted, which is free for frames whose last
 beats are less than 14 clocks apart. The Ethernet ingress raises a request
-10 or 11 clocks after a frame's last beat, or 15 to 20 clocks when the port
+11 or 12 clocks after a frame's last beat, or 16 to 21 clocks when the port
 meters the stream, and the arbiter can then hold it up to 4 clocks behind a
 walker visit and the three other contexts. These figures assume frames
 longer than 24 bytes, MACs that deliver at no more than line rate, a buffer
