@@ -155,7 +155,7 @@ clock is forwarded too.
 The verdict comes back on ``resp_valid`` of the requesting context exactly
 three clocks after the request is accepted. ``req_ready`` is high only in a
 clock where the request is admitted, so a context must hold ``req_valid`` and
-its fields until then. Admission also waits while fewer than four places
+its fields until then. Admission also waits while fewer than five places
 are free in the eight-entry event buffer, so the statistics port can stall
 the contexts but never loses an event.
 

@@ -18,7 +18,7 @@ module kgw_frer
 );
 
   localparam int unsigned TALLY_DEPTH = 8;
-  localparam int unsigned PIPELINE_DEPTH = 3;
+  localparam int unsigned PIPELINE_DEPTH = 4;
 
   // Register offsets
   localparam logic [CSR_ADDR_W-1:0] REG_STATUS = 10'h000;
@@ -88,6 +88,8 @@ module kgw_frer
   frer_verdict_e computed_verdict;
   frer_tally_t computed_tally;
   logic tally_push;
+  logic write_tally_valid;
+  frer_tally_t write_tally;
   logic ram_wr_en;
   stream_t ram_wr_addr;
   frer_state_t ram_wr_data;
@@ -278,13 +280,28 @@ module kgw_frer
   assign timeout_reset = compute_valid && computed_tally.reset
       && compute_request.op != OP_TABLE_WRITE;
 
+  // Queue the tally from the write stage, so that the evaluation does not reach the queue's storage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_tally_valid <= 1'b0;
+    end else begin
+      write_tally_valid <= tally_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tally_push) begin
+      write_tally <= computed_tally;
+    end
+  end
+
   kgw_frer_events #(
     .DEPTH(TALLY_DEPTH)
   ) u_events (
     .clk(clk),
     .rst_n(rst_n),
-    .tally_valid(tally_push),
-    .tally(computed_tally),
+    .tally_valid(write_tally_valid),
+    .tally(write_tally),
     .tally_ready(tally_ready),
     .count(tally_count),
     .stat(stat)

@@ -276,7 +276,7 @@ bind kgw_frer kgw_frer_chk u_frer_chk (
   .grant_table(grant_table),
   .grant_csr(grant_csr),
   .grant_walk(grant_walk),
-  .tally_push(tally_push),
+  .tally_push(write_tally_valid),
   .tally_ready(tally_ready),
   .pause_request(tables.pause_request),
   .paused(tables.paused),
