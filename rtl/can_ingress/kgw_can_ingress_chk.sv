@@ -406,7 +406,7 @@ bind kgw_can_ingress kgw_can_ingress_chk u_can_ingress_chk (
   .s7_write(u_policer.s7_write),
   .s7_kind(u_policer.s7.op.kind),
   .s7_bucket(u_policer.s7.bucket),
-  .s7_tokens_in(u_policer.s7_hit_last ? u_policer.s8_update.value.tokens : u_policer.s7_tokens_older),
+  .s7_tokens_in(u_policer.s7_tokens_in),
   .s7_tokens_out(u_policer.s7_tokens_out),
   .s7_last(u_policer.s7_last),
   .bucket_init_write(init_active && u_policer.bucket_wr_en),

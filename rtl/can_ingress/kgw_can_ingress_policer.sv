@@ -94,7 +94,7 @@ module kgw_can_ingress_policer
   time_t s5_elapsed;
   logic [TOKEN_W-1:0] s5_tokens;
   logic [TOKEN_W-1:0] s6_tokens;
-  logic [TOKEN_W-1:0] s7_tokens_older;
+  logic [TOKEN_W-1:0] s7_tokens_in;
   logic [RATE_W-1:0] s5_rate;
   logic [BURST_W-1:0] s5_burst;
   logic [RECORD_LEN_W-1:0] s5_bytes;
@@ -107,7 +107,6 @@ module kgw_can_ingress_policer
   logic [SUM_W-1:0] s7_gain_less_cap;
   logic [SUM_W-1:0] s7_gain_less_cost;
   logic [SUM_W-1:0] s7_cap_minus_cost;
-  logic s7_hit_last;
   update_t s8_update;
   logic s8_pass;
   update_t [HISTORY:1] history;
@@ -136,11 +135,7 @@ module kgw_can_ingress_policer
   logic [TOKEN_W-1:0] s6_tokens_older;
 
   // Seventh stage
-  logic s7_pass_last;
-  logic s7_pass_older;
   logic s7_pass;
-  logic [TOKEN_W-1:0] s7_tokens_last;
-  logic [TOKEN_W-1:0] s7_tokens_older_out;
   logic [TOKEN_W-1:0] s7_tokens_out;
 
   // Profile RAM, cleared by the sweep with profile 0 unlimited
@@ -419,20 +414,19 @@ module kgw_can_ingress_policer
     s7.forward <= s6.forward;
     s7_unlimited <= s6_unlimited;
     s7_last <= s6_last;
-    s7_tokens_older <= s6_tokens_older;
+    s7_tokens_in <= s6_newest_hit[0] ? s7_tokens_out : s6_tokens_older;
     s7_gain <= s6_gain_full[TOKEN_W-1:0];
     s7_gain_over <= s6_gain_full[GAIN_W-1:TOKEN_W] != '0;
     s7_cap <= s6_cap;
     s7_gain_less_cap <= s6_gain_less_cap;
     s7_gain_less_cost <= s6_gain_less_cost;
     s7_cap_minus_cost <= SUM_W'(s6_cap) - SUM_W'(s6_cost);
-    s7_hit_last <= s6_newest_hit[0];
   end
 
   // Refill to the cap, then take the frame's cost if it fits
-  // Both sources of the tokens are worked through in full, the write of the last clock and the
-  // older value, and the forwarding hit only selects the result. That keeps the wide select off
-  // the carry chains of the back-to-back loop through s8_update.
+  // The tokens come from a register that takes this stage's own result when the next operation
+  // uses the same bucket, so the forwarding select sits at the end of the back-to-back loop, in
+  // front of a register, and not ahead of its carry chains.
   // Add with the upper half formed for both carries, to halve the carry chain
   function automatic logic [SUM_W-1:0] split_sum(input logic [SUM_W-1:0] left, input logic [SUM_W-1:0] right);
     localparam int unsigned LOW_W = SUM_W / 2;
@@ -482,14 +476,8 @@ module kgw_can_ingress_policer
     return {pass, tokens_out};
   endfunction
 
-  assign {s7_pass_last, s7_tokens_last} = refill(s8_update.value.tokens, s7.op.kind, s7_gain, s7_gain_over,
-                                                 s7_cap, s7_gain_less_cap, s7_gain_less_cost,
-                                                 s7_cap_minus_cost);
-  assign {s7_pass_older, s7_tokens_older_out} = refill(s7_tokens_older, s7.op.kind, s7_gain, s7_gain_over,
-                                                       s7_cap, s7_gain_less_cap, s7_gain_less_cost,
-                                                       s7_cap_minus_cost);
-  assign s7_pass = s7_hit_last ? s7_pass_last : s7_pass_older;
-  assign s7_tokens_out = s7_hit_last ? s7_tokens_last : s7_tokens_older_out;
+  assign {s7_pass, s7_tokens_out} = refill(s7_tokens_in, s7.op.kind, s7_gain, s7_gain_over, s7_cap,
+                                           s7_gain_less_cap, s7_gain_less_cost, s7_cap_minus_cost);
 
   // Stage 7 to 8
   always_ff @(posedge clk) begin
