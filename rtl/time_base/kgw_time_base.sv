@@ -43,19 +43,6 @@ module kgw_time_base
             low[AMOUNT_W-1:0]};
   endfunction
 
-  // Add two 64-bit values and a carry as a 32-bit sum and a select of the upper half sums
-  function automatic logic [LINEAR_W-1:0] add_halves(input logic [LINEAR_W-1:0] left,
-                                                     input logic [LINEAR_W-1:0] right,
-                                                     input logic carry_in);
-    logic [HALF_W:0] low;
-    logic [HALF_W-1:0] high_plain;
-    logic [HALF_W-1:0] high_carried;
-    low = {1'b0, left[HALF_W-1:0]} + {1'b0, right[HALF_W-1:0]} + (HALF_W + 1)'(carry_in);
-    high_plain = left[LINEAR_W-1:HALF_W] + right[LINEAR_W-1:HALF_W];
-    high_carried = left[LINEAR_W-1:HALF_W] + right[LINEAR_W-1:HALF_W] + 1'b1;
-    return {low[HALF_W] ? high_carried : high_plain, low[HALF_W-1:0]};
-  endfunction
-
   localparam int unsigned BLOCK_W = 16;
   localparam int unsigned NUM_BLOCKS = LINEAR_W / BLOCK_W;
 
@@ -80,6 +67,36 @@ module kgw_time_base
     return difference;
   endfunction
 
+  // Add two 64-bit values and a carry through a parallel prefix of carries
+  // Synthesis builds a ripple chain from an arithmetic operator, and the 64-bit step sum and set
+  // offset do not fit the clock as chains, so the carries are written out as a prefix of six
+  // levels.
+  function automatic logic [LINEAR_W-1:0] add_prefix(input logic [LINEAR_W-1:0] left,
+                                                     input logic [LINEAR_W-1:0] right,
+                                                     input logic carry_in);
+    logic [LINEAR_W-1:0] generate_bits;
+    logic [LINEAR_W-1:0] propagate_bits;
+    logic [LINEAR_W-1:0] group_generate;
+    logic [LINEAR_W-1:0] group_propagate;
+    logic [LINEAR_W-1:0] carries;
+    generate_bits = left & right;
+    propagate_bits = left ^ right;
+    group_generate = generate_bits;
+    group_propagate = propagate_bits;
+    for (int distance = 1; distance < LINEAR_W; distance = distance * 2) begin
+      for (int index = LINEAR_W - 1; index >= distance; index--) begin
+        group_generate[index] = group_generate[index]
+                                | (group_propagate[index] & group_generate[index-distance]);
+        group_propagate[index] = group_propagate[index] & group_propagate[index-distance];
+      end
+    end
+    carries[0] = carry_in;
+    for (int index = 1; index < LINEAR_W; index++) begin
+      carries[index] = group_generate[index-1] | (group_propagate[index-1] & carry_in);
+    end
+    return propagate_bits ^ carries;
+  endfunction
+
   // Compare two 64-bit values by halves, so that each compare is 32 bits long
   function automatic logic at_least_halves(input logic [LINEAR_W-1:0] left,
                                            input logic [LINEAR_W-1:0] right);
@@ -92,21 +109,19 @@ module kgw_time_base
     return high_above || (high_equal && low_at_least);
   endfunction
 
-  localparam int unsigned FRAC_HALF_W = FRAC_W / 2;
-
-  // Add two fractions with the carry out on top, as a 16-bit sum and a select of the upper half
+  // Add two fractions with the carry out on top, through the carry prefix of the 64-bit sums
+  // The increment write picks the fraction late, ahead of the sum.
   function automatic logic [FRAC_W:0] add_fractions(input logic [FRAC_W-1:0] left,
                                                     input logic [FRAC_W-1:0] right);
-    logic [FRAC_HALF_W:0] low;
-    logic [FRAC_W-FRAC_HALF_W:0] high_plain;
-    logic [FRAC_W-FRAC_HALF_W:0] high_carried;
-    low = {1'b0, left[FRAC_HALF_W-1:0]} + {1'b0, right[FRAC_HALF_W-1:0]};
-    high_plain = {1'b0, left[FRAC_W-1:FRAC_HALF_W]} + {1'b0, right[FRAC_W-1:FRAC_HALF_W]};
-    high_carried = {1'b0, left[FRAC_W-1:FRAC_HALF_W]} + {1'b0, right[FRAC_W-1:FRAC_HALF_W]} + 1'b1;
-    return {low[FRAC_HALF_W] ? high_carried : high_plain, low[FRAC_HALF_W-1:0]};
+    // Only the bits up to the carry out are used from the padded sum
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LINEAR_W-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = add_prefix(LINEAR_W'(left), LINEAR_W'(right), 1'b0);
+    return sum[FRAC_W:0];
   endfunction
 
-  // Add a small amount to a signed nanoseconds sum in the same way
+  // Add a small amount to a signed nanoseconds sum as a sum of its low bits and a select of the rest
   function automatic logic [NANOS_SUM_W-1:0] add_small_nanos(input logic [NANOS_SUM_W-1:0] value,
                                                              input logic [INCREMENT_W-1:0] amount);
     logic [INCREMENT_W:0] low;
@@ -627,8 +642,8 @@ module kgw_time_base
 
   // Step and set sums for a carry of one are one more and one less than those for no carry, so
   // the carry goes in at the bottom of one sum instead of picking between two.
-  assign linear_stepped = add_halves(linear_q, step_linear_add_q, carry);
-  assign set_offset = subtract_blocks(set_base_q, linear_q, carry);
+  assign linear_stepped = add_prefix(linear_q, step_linear_add_q, carry);
+  assign set_offset = add_prefix(set_base_q, ~linear_q, !carry);
 
   // Pick the wrap whose nanoseconds land in range
   always_comb begin
