@@ -174,9 +174,12 @@ module kgw_unpacker_fanout
   end
 
   // Requested cells waiting for their answers
+  // Both queues present their heads from registers, because the write to the buffer manager is
+  // formed from the heads and its arbitration answers other clients in the same clock.
   kgw_fifo #(
       .WIDTH($bits(pending_t)),
-      .DEPTH(PENDING_DEPTH)
+      .DEPTH(PENDING_DEPTH),
+      .REGISTERED_HEAD(1'b1)
   ) u_pending (
       .clk(clk),
       .rst_n(rst_n),
@@ -192,7 +195,8 @@ module kgw_unpacker_fanout
   // Allocation answers
   kgw_fifo #(
       .WIDTH($bits(answer_t)),
-      .DEPTH(PENDING_DEPTH)
+      .DEPTH(PENDING_DEPTH),
+      .REGISTERED_HEAD(1'b1)
   ) u_answers (
       .clk(clk),
       .rst_n(rst_n),
