@@ -80,6 +80,7 @@ module kgw_packer
   logic [NUM_PORTS-1:0] operating_bank;
   logic [NUM_PORTS-1:0] calendar_active;
   logic [NUM_PORTS-1:0] change_armed;
+  logic [NUM_PORTS-1:0][2:0] restart_count;
 
   // Settings
   stream_config_t   config_data;
@@ -161,6 +162,15 @@ module kgw_packer
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign change_armed[port] = cycle[port].change_armed;
 
+    // Count the port's restarts modulo 8, as its egress scheduler does
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        restart_count[port] <= '0;
+      end else if (cycle[port].restart) begin
+        restart_count[port] <= restart_count[port] + 1'b1;
+      end
+    end
+
     kgw_packer_calendar u_calendar (
       .clk(clk),
       .rst_n(rst_n),
@@ -174,6 +184,7 @@ module kgw_packer
       .next_cycle_time(cycle[port].next_cycle_time),
       .next_base_time(cycle[port].next_base_time),
       .restart(cycle[port].restart),
+      .restart_count(restart_count),
       .admin_valid(admin_valid[port]),
       .admin_write(admin_write),
       .admin_index(admin_index),

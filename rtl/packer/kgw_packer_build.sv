@@ -491,6 +491,7 @@ module kgw_packer_build
     packet_data.desc.stream = info.stream;
     packet_data.desc.length = frame_length;
     packet_data.desc.container_time = info.container_time[TIME_W-1:0];
+    packet_data.desc.restart_count = info.restart_count[packet_copy];
   end
 
   // Count the container on its stream

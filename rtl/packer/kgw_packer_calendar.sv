@@ -18,6 +18,7 @@ module kgw_packer_calendar
   input  logic [31:0]                   next_cycle_time,
   input  logic [LINEAR_W-1:0]           next_base_time,
   input  logic                          restart,
+  input  logic [NUM_PORTS-1:0][2:0]     restart_count,
 
   // Admin bank access
   input  logic                          admin_valid,
@@ -585,6 +586,11 @@ module kgw_packer_calendar
                          && (shifted_time >= due_time);
   assign fifo_in_data.stream = due_stream;
   assign fifo_in_data.container_time = due_time;
+
+  // Take both ports' restart counts with the slot. The compare above sees linear_ns two clocks
+  // late, so a slot that fires in the clock of a pulse was found in the time before the step and
+  // takes the count from before that pulse.
+  assign fifo_in_data.restart_count = restart_count;
 
   kgw_fifo #(
     .WIDTH($bits(slot_fire_t)),

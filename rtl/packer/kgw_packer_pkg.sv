@@ -93,9 +93,11 @@ package kgw_packer_pkg;
     can_ch_t     channel;
   } drop_entry_t;
 
+  // Fired slot, with the restart counts of both ports as it fired
   typedef struct packed {
-    stream_t             stream;
-    logic [LINEAR_W-1:0] container_time;
+    logic [NUM_PORTS-1:0][2:0] restart_count;
+    stream_t                   stream;
+    logic [LINEAR_W-1:0]       container_time;
   } slot_fire_t;
 
   // Stream table entry as stored, reserved bits dropped
@@ -111,6 +113,7 @@ package kgw_packer_pkg;
 
   // Container fields the builder needs
   typedef struct packed {
+    logic [NUM_PORTS-1:0][2:0] restart_count;
     stream_t             stream;
     logic [LINEAR_W-1:0] container_time;
     logic [1:0]          port_mask;

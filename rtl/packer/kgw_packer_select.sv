@@ -80,6 +80,7 @@ module kgw_packer_select
   logic       pick_port;
   stream_t    stream;
   logic [LINEAR_W-1:0] container_time;
+  logic [NUM_PORTS-1:0][2:0] restart_count;
   can_ch_t    snapshot_index;
 
   logic [NUM_CAN-1:0] blocked;
@@ -485,6 +486,7 @@ module kgw_packer_select
     if (start) begin
       stream <= fire_data[pick_port].stream;
       container_time <= fire_data[pick_port].container_time;
+      restart_count <= fire_data[pick_port].restart_count;
     end
   end
 
@@ -496,6 +498,7 @@ module kgw_packer_select
   assign snapshot_hold = (state == SEL_SNAPSHOT);
 
   assign container_start = build_start;
+  assign container_info.restart_count = restart_count;
   assign container_info.stream = stream;
   assign container_info.container_time = container_time;
   assign container_info.port_mask = config_data.port_mask;

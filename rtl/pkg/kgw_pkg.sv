@@ -191,7 +191,8 @@ package kgw_pkg;
 
   // Ethernet egress sink, one frame for one port
   typedef struct packed {
-    logic [16:0]            reserved;
+    logic [13:0]            reserved;
+    logic [2:0]             restart_count;
     logic                   from_host;
     logic                   timestamp_request;
     logic [7:0]             timestamp_tag;
