@@ -104,11 +104,15 @@ module kgw_egress_sched_chk
   a_preempt_open: assert property (@(posedge clk) disable iff (!rst_n) start_preempt |-> gate_state[chosen_tc] && !express_mask[chosen_tc]);
   a_one_start: assert property (@(posedge clk) disable iff (!rst_n) !(start_express && start_preempt));
 
-  // A container queued across a time step never starts
+  // A container marked by a restart never starts
   a_stale_never_starts: assert property (@(posedge clk) disable iff (!rst_n)
     start_express || start_preempt |-> !staged_stale[chosen_tc] || staged_desc[chosen_tc].from_host);
   c_stale_dropped: cover property (@(posedge clk) disable iff (!rst_n)
     stat_valid && stat_ready && stat_event.counter == STAT_COUNTER_W'(DROP_TIME_STEP));
+
+  // Nothing starts in the clock of a restart pulse, because the marks of that pulse land a clock later
+  a_no_start_at_restart: assert property (@(posedge clk) disable iff (!rst_n)
+    restart_pulse |-> !start_express && !start_preempt);
 
   // An express frame ends before its gate closes. The gate falls two clocks after its close
   // is reached, so the end of each class's last frame is compared with the time of two clocks

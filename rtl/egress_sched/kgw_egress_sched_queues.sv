@@ -9,9 +9,7 @@ module kgw_egress_sched_queues
   input logic clk,
   input logic rst_n,
   input logic operational,
-  input time_t now,
-  input logic step_valid,
-  input time_t packing_lead,
+  input logic restart_pulse,
 
   input logic [NUM_VCS-1:0] in_valid,
   output logic [NUM_VCS-1:0] in_ready,
@@ -46,9 +44,6 @@ module kgw_egress_sched_queues
   output logic [NUM_TC-1:0] count_empty,
   output logic [SLOT_W:0] slots_in_use
 );
-
-  // A container build beyond the packing lead, as in the margin of an armed change
-  localparam int unsigned STEP_MARGIN_NS = 4096;
 
   // Lane state, one frame per virtual channel (lane_active is read only by the checker)
   // verilator lint_off UNUSEDSIGNAL
@@ -109,19 +104,10 @@ module kgw_egress_sched_queues
 
   logic allocate;
   logic [NUM_SLOTS-1:0] stale;
-  logic [TIME_W:0] stale_margin;
-  time_t step_time;
-  time_t window_end;
-  logic window_active;
-  time_t step_reference;
+  logic [2:0] restart_count;
   logic check_valid;
   slot_t check_slot;
-  time_t check_time;
-  time_t check_now;
-  time_t check_reference;
-  time_t check_ahead;
-  time_t check_since;
-  logic check_before;
+  logic [2:0] check_count;
   logic check_stale;
 
   // Hand out never-used slots first, then recycled ones
@@ -385,7 +371,7 @@ module kgw_egress_sched_queues
       queue_head[pop_in_flight_tc] <= next_head;
       pop_done_tc <= pop_in_flight_tc;
       pop_desc <= desc_read;
-      pop_stale <= stale[pop_slot] || step_valid;
+      pop_stale <= stale[pop_slot] || restart_pulse;
     end
     if (enqueue) begin
       queue_tail[enqueue_tc] <= enqueue_slot;
@@ -395,27 +381,16 @@ module kgw_egress_sched_queues
     end
   end
 
-  // Open the judging window at each step, until linear time passes the step by the margin
-  always_ff @(posedge clk) begin
-    stale_margin <= {1'b0, packing_lead} + (TIME_W + 1)'(STEP_MARGIN_NS);
-    if (step_valid) begin
-      step_time <= now;
-      window_end <= now + stale_margin[TIME_W-1:0];
-    end
-  end
-
+  // Count restarts modulo 8, as the packer does
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window_active <= 1'b0;
-    end else begin
-      window_active <= step_valid || (window_active && !time_reached(now, window_end));
+      restart_count <= '0;
+    end else if (restart_pulse) begin
+      restart_count <= restart_count + 1'b1;
     end
   end
 
-  // Take a container head's time with the clock's own times, and measure it a clock later. A head
-  // taken in the step clock is measured from the stepped time itself.
-  assign step_reference = step_valid ? now : step_time;
-
+  // Register each container head's restart count as it is taken
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       check_valid <= 1'b0;
@@ -427,22 +402,16 @@ module kgw_egress_sched_queues
   always_ff @(posedge clk) begin
     if (allocate) begin
       check_slot <= slot_offered;
-      check_time <= lane_desc[lane].container_time;
-      check_now <= now;
-      check_reference <= step_reference;
+      check_count <= head_desc.restart_count;
     end
   end
 
-  // Judge the head in the clock after it was taken. Its slot is popped in the clock after the tail
-  // at the earliest and its mark read a clock after the pop, when this write is in.
-  assign check_ahead = check_time - check_now;
-  assign check_since = check_time - check_reference;
-  assign check_before = check_since[TIME_W-1];
+  // Compare the count in the clock after the head was taken, against the unit's count that now
+  // includes a pulse of the clock of the head. The slot is popped in the clock after the tail at
+  // the earliest and its mark read a clock after the pop, when this write is in.
+  assign check_stale = check_valid && check_count != restart_count;
 
-  assign check_stale = check_valid && window_active
-    && ((!check_ahead[TIME_W-1] && {1'b0, check_ahead} > stale_margin) || check_before);
-
-  // Mark every slot at a step, and clear a slot when it is handed out again
+  // Mark every slot at a restart, and clear a slot when it is handed out again
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale <= '0;
@@ -450,7 +419,7 @@ module kgw_egress_sched_queues
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (allocate && slot_offered == SLOT_W'(slot)) begin
           stale[slot] <= 1'b0;
-        end else if (step_valid || (check_stale && check_slot == SLOT_W'(slot))) begin
+        end else if (restart_pulse || (check_stale && check_slot == SLOT_W'(slot))) begin
           stale[slot] <= 1'b1;
         end
       end
@@ -466,8 +435,9 @@ module kgw_egress_sched_queues
   // Descriptor fields this unit does not use
   assign unused_fields = ^{flit.endpoint, head_desc.reserved, head_desc.reserved_low, lane_desc[0].reserved,
                            lane_desc[0].reserved_low, lane_desc[0].from_host, lane_desc[0].timestamp_request,
-                           lane_desc[0].timestamp_tag, lane_desc[0].stream, lane_desc[1].reserved,
-                           lane_desc[1].reserved_low, lane_desc[1].from_host, lane_desc[1].timestamp_request,
-                           lane_desc[1].timestamp_tag, lane_desc[1].stream};
+                           lane_desc[0].timestamp_tag, lane_desc[0].stream, lane_desc[0].restart_count,
+                           lane_desc[1].reserved, lane_desc[1].reserved_low, lane_desc[1].from_host,
+                           lane_desc[1].timestamp_request, lane_desc[1].timestamp_tag, lane_desc[1].stream,
+                           lane_desc[1].restart_count};
 
 endmodule

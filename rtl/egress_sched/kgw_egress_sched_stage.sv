@@ -15,7 +15,7 @@ module kgw_egress_sched_stage
   input logic [TC_W-1:0] pop_done_tc,
   input frame_desc_t pop_desc,
   input logic pop_stale,
-  input logic step_valid,
+  input logic restart_pulse,
 
   output logic read_valid,
   output cell_t read_handle,
@@ -185,15 +185,15 @@ module kgw_egress_sched_stage
     end
   end
 
-  // Carry each head's step mark, and mark every head at a step
+  // Carry each head's restart mark, and mark every head at a restart
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       staged_stale <= '0;
     end else begin
       for (int tc = 0; tc < NUM_TC; tc++) begin
         if (pop_done && pop_done_tc == TC_W'(tc)) begin
-          staged_stale[tc] <= pop_stale || step_valid;
-        end else if (step_valid) begin
+          staged_stale[tc] <= pop_stale || restart_pulse;
+        end else if (restart_pulse) begin
           staged_stale[tc] <= 1'b1;
         end
       end
