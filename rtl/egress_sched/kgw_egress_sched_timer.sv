@@ -240,7 +240,9 @@ module kgw_egress_sched_timer
     end else begin
       restart_pulse <= step_restart;
       rebuild <= 1'b0;
-      if (step_restart) begin
+
+      // Count each restart a clock late, from its pulse, to keep the step compare off the counter
+      if (restart_pulse) begin
         restart_count <= restart_count + 1'b1;
       end
       unique case (step_state)
