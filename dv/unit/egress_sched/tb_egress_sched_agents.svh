@@ -12,12 +12,12 @@
     int timestamp_reports;
     int drop_reports;
     logic [7:0] stream;
+    logic [2:0] restart_count;
     int lane;
     cell_t handles[$];
     logic [7:0] bytes[$];
     bit accepted;
     longint accepted_clock;
-    longint accepted_now;
     bit step_doomed;
     bit queued;
     longint queued_time;
@@ -70,12 +70,18 @@
     longint container_time;
     bit timestamp_request;
     logic [7:0] stream;
+    logic [2:0] restart_count;
   } frame_request_t;
 
   frame_request_t frame_requests[$];
 
+  // Restart pulses counted modulo 8, as the packer writes them into its containers
+  logic [2:0] model_restart_count;
+
+  // A container carries the model's restart count unless the test gives one (0 to 7), and a host
+  // frame carries 0 as the host port sends it
   function automatic int make_frame(int tc, int length, bit from_host, longint container_time, bit timestamp_request = 0,
-                                    logic [7:0] stream = 8'd0);
+                                    logic [7:0] stream = 8'd0, int restart_count = -1);
     frame_request_t request;
     request.id = next_frame_id++;
     request.tc = tc;
@@ -84,6 +90,13 @@
     request.container_time = container_time;
     request.timestamp_request = timestamp_request;
     request.stream = stream;
+    if (from_host) begin
+      request.restart_count = '0;
+    end else if (restart_count < 0) begin
+      request.restart_count = model_restart_count;
+    end else begin
+      request.restart_count = 3'(restart_count);
+    end
     frame_requests.push_back(request);
     return request.id;
   endfunction
@@ -109,6 +122,7 @@
     frame.timestamp_reports = 0;
     frame.drop_reports = 0;
     frame.stream = request.stream;
+    frame.restart_count = request.restart_count;
     length = request.length;
     frame.lane = request.from_host ? 1 : 0;
     frame.accepted = 0;
@@ -152,7 +166,7 @@
     lane_queue[frame.lane].push_back(frame.id);
   endfunction
 
-  // Container heads still to be judged against the latest time step
+  // Container heads still to be judged against the restart count
   int heads_to_judge[$];
 
   // Fabric source, one packet at a time per lane
@@ -172,7 +186,6 @@
           if (lane_flit[lane] == 0) begin
             frames[id].accepted = 1'b1;
             frames[id].accepted_clock = cycle_number;
-            frames[id].accepted_now = longint'(time_bus.linear_ns);
             frames[id].oversize_at_entry = frames[id].length > tc_max_length[frames[id].tc];
             heads_to_judge.push_back(id);
           end
@@ -206,6 +219,7 @@
             desc.stream = frames[id].stream;
             desc.length = FRAME_LEN_W'(frames[id].length);
             desc.container_time = time_t'(frames[id].container_time);
+            desc.restart_count = frames[id].restart_count;
           end
           flit.endpoint = frames[id].from_host ? 3'(SRC_HOST_INGRESS) : 3'(SRC_PACKER);
           flit.head = lane_flit[lane] == 0;
@@ -355,8 +369,8 @@
       fail($sformatf("frame %0d offered without being accepted", id));
     end
     if (frames[id].step_doomed) begin
-      fail($sformatf("container %0d, due at %0d and queued across a time step, offered at %0d", id,
-                     frames[id].container_time, now_sampled));
+      fail($sformatf("container %0d, due at %0d with restart count %0d and dropped by a restart, offered at %0d", id,
+                     frames[id].container_time, frames[id].restart_count, now_sampled));
     end
     if (frames[id].length > tc_max_length[tc]) begin
       fail($sformatf("frame %0d of %0d bytes offered over the class maximum %0d", id, frames[id].length, tc_max_length[tc]));
@@ -798,64 +812,51 @@
     end
   end
 
-  // Containers queued across a time step (egress scheduler chapter, Time steps). A step marks every
-  // container whose head was taken before its clock and whose first word had not been offered by
-  // it. A container head taken from the step clock until linear time passes the stepped time by the
-  // packing lead and 4,096 ns is marked if its container time lies further ahead than that, or
-  // before the stepped time. The judgment runs at the falling edge, once every monitor at the
-  // rising edge has recorded the clock.
-  localparam longint STEP_MARGIN_NS = 4096;
-
-  typedef struct {
-    longint clock_number;
-    longint stepped_time;
-  } step_record_t;
-
-  step_record_t step_records[$];
-  bit step_seen;
-  longint last_step_clock;
-  longint last_stepped_time;
-  longint step_window_end;
+  // Containers that a restart drops (egress scheduler chapter, Time steps). A restart pulse marks
+  // every container whose head was taken before its clock and whose first word had not been offered
+  // by it. A head taken later is marked when its restart count differs from the pulses counted up to
+  // and including the clock of the head. The marks are made at the falling edge, once every monitor
+  // at the rising edge has recorded the clock.
+  longint pulse_records[$];
+  longint last_pulse_clock;
   int step_marks;
+  int pulse_clock_heads;
 
   always @(posedge clk) begin
-    if (rst_n && time_bus.step_valid) begin
-      step_records.push_back('{clock_number: cycle_number, stepped_time: longint'(time_bus.linear_ns)});
+    if (rst_n && cycle.restart) begin
+      pulse_records.push_back(cycle_number);
     end
   end
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      step_records.delete();
+      pulse_records.delete();
       heads_to_judge.delete();
-      step_seen = 1'b0;
+      model_restart_count = '0;
+      last_pulse_clock = -1;
     end else begin
-      while (step_records.size() != 0) begin
-        step_record_t record;
-        record = step_records.pop_front();
+      while (pulse_records.size() != 0) begin
+        longint pulse_clock;
+        pulse_clock = pulse_records.pop_front();
         foreach (frames[id]) begin
           if (!frames[id].from_host && frames[id].accepted && !frames[id].oversize_at_entry && !frames[id].step_doomed
-              && frames[id].accepted_clock < record.clock_number
-              && (frames[id].offered_clock == 0 || frames[id].offered_clock > record.clock_number)) begin
+              && frames[id].accepted_clock < pulse_clock
+              && (frames[id].offered_clock == 0 || frames[id].offered_clock > pulse_clock)) begin
             frames[id].step_doomed = 1'b1;
             step_marks++;
           end
         end
-        step_seen = 1'b1;
-        last_step_clock = record.clock_number;
-        last_stepped_time = record.stepped_time;
-        step_window_end = record.stepped_time + lead_model + STEP_MARGIN_NS;
+        model_restart_count++;
+        last_pulse_clock = pulse_clock;
       end
       while (heads_to_judge.size() != 0) begin
         int id;
-        int ahead;
-        int since;
         id = heads_to_judge.pop_front();
-        if (frames.exists(id) && !frames[id].from_host && !frames[id].oversize_at_entry && step_seen
-            && (frames[id].accepted_clock == last_step_clock || frames[id].accepted_now < step_window_end)) begin
-          ahead = int'(32'(frames[id].container_time) - 32'(frames[id].accepted_now));
-          since = int'(32'(frames[id].container_time) - 32'(last_stepped_time));
-          if (longint'(ahead) > lead_model + STEP_MARGIN_NS || since < 0) begin
+        if (frames.exists(id) && !frames[id].from_host && !frames[id].oversize_at_entry) begin
+          if (frames[id].accepted_clock == last_pulse_clock) begin
+            pulse_clock_heads++;
+          end
+          if (!frames[id].step_doomed && frames[id].restart_count != model_restart_count) begin
             frames[id].step_doomed = 1'b1;
             step_marks++;
           end

@@ -936,11 +936,16 @@
     final_checks();
   endtask
 
-  // Containers queued across a time step. The list of 125 us opens classes 6 and 7 from 30 to 50 us
-  // and from 90 to 110 us, and a class 7 stream has slots at 30.5 and 91 us, each delivered 7 us
-  // before its time as the packer does with the reset packing lead of 10 us.
+  // Containers around time steps. The list of 125 us opens classes 6 and 7 from 30 to 50 us and from
+  // 90 to 110 us, and a class 7 stream has slots at 30.5 and 91 us, each delivered 7 us before its time
+  // as the packer does with the reset packing lead of 10 us. A step longer than the cycle restarts the
+  // schedule.
+  localparam longint STEP_CYCLE_NS = 125_000;
+
   int step_stale[$];
   int step_fresh[$];
+  int step_late[$];
+  longint step_late_from[int];
   int step_hosts[$];
 
   task automatic step_setup(output longint base);
@@ -949,30 +954,50 @@
     mac_mode[1] = 0;
     step_stale.delete();
     step_fresh.delete();
+    step_late.delete();
+    step_late_from.delete();
     step_hosts.delete();
     express_list(entries);
-    arm_schedule(entries, 125_000, longint'(time_bus.linear_ns) + 1_000_000, 2_000, 500);
+    arm_schedule(entries, STEP_CYCLE_NS, longint'(time_bus.linear_ns) + 1_000_000, 2_000, 500);
     wait_swap();
     base = eras[0].start;
     gate_check_enable = 1'b1;
     hold_check_enable = 1'b1;
   endtask
 
+  // Start of the first cycle at or after t
+  function automatic longint cycle_after(input longint base, input longint t);
+    return base + (floor_div(t - base - 1, STEP_CYCLE_NS) + 1) * STEP_CYCLE_NS;
+  endfunction
+
+  // List a container as dropped by a restart, or else as leaving within 8 clocks of its time
+  function automatic void step_expect(input int id, input bit restart);
+    if (restart) begin
+      step_stale.push_back(id);
+    end else begin
+      step_fresh.push_back(id);
+    end
+  endfunction
+
   // Queue at 332 us the container of the slot at 341 us, tagged, and two class 6 host frames that wait
   // for their gate, then step at 339.2 us and let a class 6 container of a slot fired before the step
-  // arrive 1 us after it
+  // arrive 1 us after it with the restart count from before the step
   task automatic step_across(input longint base, input longint offset);
+    int count_before;
+    bit restart;
+    restart = offset > STEP_CYCLE_NS || offset < -STEP_CYCLE_NS;
     wait_time(base + 332_000);
-    step_stale.push_back(make_frame(7, 200, 1'b0, base + 341_000, 1'b1, 8'd1));
+    step_expect(make_frame(7, 200, 1'b0, base + 341_000, 1'b1, 8'd1), restart);
     wait_time(base + 338_000);
     step_hosts.push_back(make_frame(6, 300, 1'b1, 0));
     step_hosts.push_back(make_frame(6, 120, 1'b1, 0));
     wait_time(base + 339_200);
+    count_before = model_restart_count;
     apply_step(offset);
     $display("step of %0d ns at %0d ns after the base time, now %0d ns after it", offset, 339_200,
              longint'(time_bus.linear_ns) - base);
     wait_clocks(333);
-    step_stale.push_back(make_frame(6, 400, 1'b0, base + 349_000, 1'b0, 8'd2));
+    step_expect(make_frame(6, 400, 1'b0, base + 349_000, 1'b0, 8'd2, count_before), restart);
   endtask
 
   // Queue the container of a slot of the new time 7 us before its time
@@ -981,16 +1006,22 @@
     step_fresh.push_back(make_frame(7, $urandom_range(60, 400), 1'b0, due, 1'b0, 8'd1));
   endtask
 
-  // Check the drops, the new containers' first words and the host frames
+  // Expect a container to leave within 8 clocks of the current time, after a step passed its time
+  function automatic void step_late_now(input int id);
+    step_late.push_back(id);
+    step_late_from[id] = longint'(time_bus.linear_ns);
+  endfunction
+
+  // Check the drops, the containers' first words and the host frames
   task automatic step_results(input int expected_drops);
     string step_key;
     drain();
     foreach (step_stale[index]) begin
       if (frames[step_stale[index]].sent) begin
-        fail($sformatf("container %0d queued across the step was sent", step_stale[index]));
+        fail($sformatf("container %0d of a slot fired before a restart was sent", step_stale[index]));
       end
       if (!frames[step_stale[index]].step_doomed) begin
-        fail($sformatf("container %0d queued across the step was not marked by the model", step_stale[index]));
+        fail($sformatf("container %0d of a slot fired before a restart was not marked by the model", step_stale[index]));
       end
     end
     foreach (step_fresh[index]) begin
@@ -1007,6 +1038,21 @@
         fail($sformatf("container %0d offered %0d clocks after its time", id, clocks));
       end
     end
+    foreach (step_late[index]) begin
+      int id;
+      longint clocks;
+      id = step_late[index];
+      if (!frames[id].sent) begin
+        fail($sformatf("late container %0d due at %0d was not sent", id, frames[id].container_time));
+        continue;
+      end
+      clocks = (frames[id].offered_time - step_late_from[id]) / INCREMENT_NS;
+      $display("container due at %0d, late from %0d, offered %0d clocks after that", frames[id].container_time,
+               step_late_from[id], clocks);
+      if (clocks < 0 || clocks > 8) begin
+        fail($sformatf("late container %0d offered %0d clocks after %0d", id, clocks, step_late_from[id]));
+      end
+    end
     foreach (step_hosts[index]) begin
       if (!frames[step_hosts[index]].sent) begin
         fail($sformatf("host frame %0d queued across the step was not sent", step_hosts[index]));
@@ -1015,7 +1061,7 @@
     step_key = $sformatf("%0d/%0d/%0d", STAT_SET_PORT, PORT, DROP_TIME_STEP);
     $display("%0d DROP_TIME_STEP events on port %0d, %0d expected", stat_count.exists(step_key) ? stat_count[step_key] : 0,
              PORT, expected_drops);
-    if (!stat_count.exists(step_key) || stat_count[step_key] != expected_drops) begin
+    if (stat_count.exists(step_key) ? stat_count[step_key] != expected_drops : expected_drops != 0) begin
       fail("DROP_TIME_STEP events wrong");
     end
     final_checks();
@@ -1048,19 +1094,176 @@
   endtask
 
   // A forward step of 300 us, which restarts the schedule, then one of 5 us inside a window of class 7
-  // with the container of its slot waiting
+  // that passes the time of the container waiting for its slot, which then leaves at once
   task automatic test_container_step_forward();
     longint base;
+    int late;
     step_setup(base);
     step_across(base, 300_000);
     step_slot(base + 780_500);
     step_slot(base + 841_000);
     wait_time(base + 898_500);
-    step_stale.push_back(make_frame(7, 100, 1'b0, base + 905_500, 1'b0, 8'd1));
+    late = make_frame(7, 100, 1'b0, base + 905_500, 1'b0, 8'd1);
     wait_time(base + 905_000);
     apply_step(5_000);
+    step_late_now(late);
     step_slot(base + 966_000);
-    step_results(3);
+    step_results(2);
+  endtask
+
+  // Steps of -40 ns, +40 ns, -20 us and +1 us taken 1.87 us before the slot at 91 us, and one of -90 us
+  // taken 3.5 us after that slot fired with the firing lead of 8,479 ns, each with the slot's container
+  // waiting and a class 6 container of the slot at 99 us delivered after the step. None restarts the
+  // schedule, so every container leaves at its time. The model does not keep the hold events that a
+  // backward step leaves done, so hold_request is not compared until the time before the step is
+  // reached again.
+  task automatic test_step_small_kept();
+    longint base;
+    longint cycle_start;
+    longint offsets[5];
+    longint step_at[5];
+    logic [31:0] restarts;
+    step_setup(base);
+    offsets = '{-40, 40, -20_000, 1_000, -90_000};
+    step_at = '{89_130, 89_130, 89_130, 89_130, 91_000 - 8_479 + 3_500};
+    step_hosts.push_back(make_frame(1, 300, 1'b1, 0));
+    foreach (offsets[index]) begin
+      cycle_start = cycle_after(base, longint'(time_bus.linear_ns) + 20_000);
+      wait_time(cycle_start + 84_000);
+      step_fresh.push_back(make_frame(7, $urandom_range(60, 400), 1'b0, cycle_start + 91_000, 1'b1, 8'd1));
+      wait_time(cycle_start + step_at[index]);
+      hold_check_enable = offsets[index] > 0;
+      apply_step(offsets[index]);
+      $display("step of %0d ns at %0d ns into the cycle", offsets[index], step_at[index]);
+      step_hosts.push_back(make_frame(6, 120, 1'b1, 0));
+      wait_clocks(333);
+      step_fresh.push_back(make_frame(6, $urandom_range(60, 400), 1'b0, cycle_start + 99_000, 1'b0, 8'd2));
+      wait_time(cycle_start + 90_100);
+      hold_check_enable = 1'b1;
+      wait_time(cycle_start + 112_000);
+    end
+    csr_read(REG_RESTART_COUNT, restarts);
+    if (restart_pulses != 0 || restarts != 0) begin
+      fail($sformatf("%0d restart pulses and a restart count of %0d after steps within the cycle", restart_pulses,
+                     restarts));
+    end
+    step_results(0);
+  endtask
+
+  // A step of +40 ns with nothing waiting and a packing lead of 20 us. The container of the slot at
+  // 280.5 us fires with the firing lead of 18,479 ns, PACKING_LEAD is then lowered to 8,000 ns, and the
+  // container arrives about 1.5 us after the slot fired. It leaves at its time.
+  task automatic test_lead_lowered_after_step();
+    longint base;
+    step_setup(base);
+    lead_model = 20_000;
+    csr_write(REG_PACKING_LEAD, 32'(lead_model));
+    wait_time(base + 261_000);
+    apply_step(40);
+    wait_time(base + 280_500 - 18_479);
+    lead_model = 8_000;
+    csr_write(REG_PACKING_LEAD, 32'(lead_model));
+    wait_time(base + 280_500 - 18_479 + 1_500);
+    step_fresh.push_back(make_frame(7, 300, 1'b0, base + 280_500, 1'b0, 8'd1));
+    step_slot(base + 341_000);
+    step_results(0);
+  endtask
+
+  // Restart steps of exactly 2^32 ns, of -200 us and seven more of +300 us. Around each of the first two,
+  // containers with the restart count from before the step arrive one a clock, from before the step
+  // to after the pulse, besides the container waiting for its slot and one delivered 1 us after the
+  // step. All of them are dropped and counted once. Containers with the new count are sent at their
+  // time, also after the count has wrapped.
+  task automatic restart_burst(input longint base, input longint offset);
+    longint cycle_start;
+    int count_before;
+    cycle_start = cycle_after(base, longint'(time_bus.linear_ns) + 20_000);
+    wait_time(cycle_start + 84_000);
+    step_stale.push_back(make_frame(7, 200, 1'b0, cycle_start + 91_000, 1'b1, 8'd1));
+    wait_time(cycle_start + 88_000);
+    count_before = model_restart_count;
+    for (int index = 0; index < 8; index++) begin
+      step_stale.push_back(make_frame(7, 20, 1'b0, cycle_start + 92_000, 1'b0, 8'd3, count_before));
+    end
+    wait_clocks(3);
+    apply_step(offset);
+    $display("step of %0d ns, restart count %0d before it", offset, count_before);
+    for (int index = 0; index < 8; index++) begin
+      step_stale.push_back(make_frame(7, 20, 1'b0, cycle_start + 92_000, 1'b0, 8'd3, count_before));
+    end
+    wait_clocks(333);
+    step_stale.push_back(make_frame(6, 400, 1'b0, cycle_start + 99_000, 1'b0, 8'd2, count_before));
+    cycle_start = cycle_after(base, longint'(time_bus.linear_ns) + 10_000);
+    step_slot(cycle_start + 30_500);
+    step_slot(cycle_start + 91_000);
+    wait_time(cycle_start + 112_000);
+  endtask
+
+  task automatic test_restart_count_drop();
+    longint base;
+    longint cycle_start;
+    int count_before;
+    logic [31:0] restarts;
+    step_setup(base);
+    source_gap_percent = 0;
+    restart_burst(base, 64'sd4_294_967_296);
+    restart_burst(base, -200_000);
+    for (int index = 0; index < 7; index++) begin
+      wait_clocks(400);
+      count_before = model_restart_count;
+      apply_step(300_000);
+    end
+    wait_clocks(400);
+    if (model_restart_count != 3'd1) begin
+      fail($sformatf("model restart count %0d after nine restarts", model_restart_count));
+    end
+    cycle_start = cycle_after(base, longint'(time_bus.linear_ns) + 10_000);
+    wait_time(cycle_start + 84_000);
+    step_stale.push_back(make_frame(7, 100, 1'b0, cycle_start + 91_000, 1'b0, 8'd4, count_before));
+    step_fresh.push_back(make_frame(7, 100, 1'b0, cycle_start + 91_000, 1'b0, 8'd5));
+    step_slot(cycle_start + 125_000 + 30_500);
+    csr_read(REG_RESTART_COUNT, restarts);
+    if (restart_pulses != 9 || restarts != 9) begin
+      fail($sformatf("%0d restart pulses and a restart count of %0d, 9 expected", restart_pulses, restarts));
+    end
+    $display("%0d container heads taken in the clock of a restart pulse", pulse_clock_heads);
+    if (pulse_clock_heads == 0) begin
+      fail("no container head was taken in the clock of a restart pulse");
+    end
+    step_results(step_stale.size());
+  endtask
+
+  // Forward steps within the cycle that pass a container's time. In a window of class 7 the container
+  // leaves at once. A step out of the window leaves it at the head of its class until the next
+  // opening, where it goes ahead of the container of that opening's slot.
+  task automatic test_step_passes_time();
+    longint base;
+    longint cycle_start;
+    int late;
+    int next;
+    step_setup(base);
+    cycle_start = cycle_after(base, longint'(time_bus.linear_ns) + 20_000);
+    wait_time(cycle_start + 88_000);
+    late = make_frame(7, 200, 1'b0, cycle_start + 95_000, 1'b1, 8'd1);
+    wait_time(cycle_start + 92_000);
+    apply_step(10_000);
+    step_late_now(late);
+    wait_time(cycle_start + 112_000);
+
+    cycle_start = cycle_after(base, longint'(time_bus.linear_ns) + 20_000);
+    wait_time(cycle_start + 38_000);
+    late = make_frame(7, 60, 1'b0, cycle_start + 45_000, 1'b0, 8'd2);
+    wait_time(cycle_start + 44_000);
+    apply_step(10_000);
+    step_late.push_back(late);
+    step_late_from[late] = cycle_start + 90_000;
+    wait_time(cycle_start + 84_000);
+    next = make_frame(7, 60, 1'b0, cycle_start + 91_000, 1'b0, 8'd1);
+    step_fresh.push_back(next);
+    step_results(0);
+    if (frames[late].sent && frames[next].sent && frames[next].offered_time < frames[late].offered_time) begin
+      fail("the container of the next opening left ahead of the late container");
+    end
   endtask
 
   // Byte shares of three shared classes follow their quanta
@@ -2253,6 +2456,10 @@
       "container_step_back": test_container_step_back();
       "container_time_set": test_container_time_set();
       "container_step_forward": test_container_step_forward();
+      "step_small_kept": test_step_small_kept();
+      "lead_lowered_after_step": test_lead_lowered_after_step();
+      "restart_count_drop": test_restart_count_drop();
+      "step_passes_time": test_step_passes_time();
       "dwrr": test_dwrr();
       "reset_mid_frame": test_reset_mid_frame();
       "tables": test_tables();
