@@ -37,6 +37,7 @@ module tb;
     int          stream;
     longint      due;
     longint      edge_seen;
+    logic [NUM_PORTS-1:0][2:0] restart_count;
   } fire_t;
 
   typedef struct {
@@ -51,6 +52,7 @@ module tb;
     longint  start_edge;
     int      copies_seen;
     bit      abandoned;
+    logic [NUM_PORTS-1:0][2:0] restart_count;
   } expect_t;
 
   expect_t     expects [int];
@@ -668,6 +670,8 @@ module tb;
   longint      model_replay_limit [NUM_PORTS];
   longint      model_replay_floor [NUM_PORTS];
   fire_t       fires [NUM_STREAMS][$];
+  logic [NUM_PORTS-1:0][2:0] model_restart_count;
+  bit          restart_counts_seen [NUM_PORTS][8];
   longint      fire_log_edge [$];
   int          fire_log_stream [$];
   longint      fire_log_due [$];
@@ -775,6 +779,7 @@ module tb;
               fire.stream = calendar_stream[port][bank][model_index[port]];
               fire.due = due;
               fire.edge_seen = edge_count;
+              fire.restart_count = model_restart_count;
               fires[fire.stream].push_back(fire);
               fire_log_edge.push_back(edge_count);
               fire_log_stream.push_back(fire.stream);
@@ -807,6 +812,17 @@ module tb;
             end
             break;
           end
+        end
+      end
+    end
+
+    // Count the restart pulses of each port, after the slots of this clock took the counts
+    if (!rst_n) begin
+      model_restart_count = '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (timer_restart[port]) begin
+          model_restart_count[port]++;
         end
       end
     end
@@ -863,11 +879,13 @@ module tb;
       errors++;
       entry.due = 0;
       entry.fire_edge = 0;
+      entry.restart_count = '0;
     end else begin
       fire_t fire;
       fire = fires[stream].pop_front();
       entry.due = fire.due;
       entry.fire_edge = fire.edge_seen;
+      entry.restart_count = fire.restart_count;
     end
     expect_records[id] = {};
 
@@ -1091,6 +1109,11 @@ module tb;
       fail($sformatf("stream %0d descriptor fields wrong (time %0d, expected %0d)",
                      stream, desc.container_time, 32'(entry.due)));
     end
+    if (desc.restart_count != entry.restart_count[port] || desc.reserved != '0 || desc.reserved_low != '0) begin
+      fail($sformatf("stream %0d copy for port %0d: restart count %0d, expected %0d, reserved bits %h %h", stream,
+                     port, desc.restart_count, entry.restart_count[port], desc.reserved, desc.reserved_low));
+    end
+    restart_counts_seen[port][desc.restart_count] = 1'b1;
 
     destination = setup[stream].destination;
     for (int index = 0; index < 6; index++) begin

@@ -948,8 +948,80 @@
     finish_test();
   endtask
 
+  // Restart pulses alternate between the ports, nine on each, so that both counts wrap. Each pulse
+  // comes at least 2 us away from every slot's firing, because the calendar model fires a few clocks
+  // ahead of the unit. Stream 40 of port A's calendar has copies on both ports, and every copy must
+  // carry the count of its own port when the slot fired.
+  localparam int unsigned COUNT_CYCLE_A = 30_000;
+  localparam int unsigned COUNT_CYCLE_B = 40_000;
+
+  function automatic bit near_firing(longint when, longint base, int port, int unsigned cycle_ns,
+                                     int unsigned offsets [$]);
+    longint phase;
+    foreach (offsets[index]) begin
+      phase = (when - base + firing_lead(port) - offsets[index]) % cycle_ns;
+      if (phase < 0) begin
+        phase += cycle_ns;
+      end
+      if (phase < 2_000 || phase > cycle_ns - 2_000) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic test_restart_count();
+    longint base;
+    longint when;
+    int missing;
+    common_setup();
+    default_stream(40, 3);
+    default_stream(41, 1);
+    default_stream(42, 2);
+    base = linear + 50_000;
+    program_port(0, COUNT_CYCLE_A, base, 5_000, '{7_000, 21_000}, '{40, 41});
+    program_port(1, COUNT_CYCLE_B, base, 6_000, '{10_000}, '{42});
+    wait_until(base + 10_000);
+    when = linear;
+    for (int pulse = 0; pulse < 18; pulse++) begin
+      int port;
+      port = pulse % 2;
+      send_record(40, pulse % NUM_CAN, random_dlc(), 0);
+      send_record(42, pulse % NUM_CAN, random_dlc(), 1);
+      when = when + 45_000 + ($urandom % 20) * 1_000;
+      while (near_firing(when, base, 0, COUNT_CYCLE_A, '{7_000, 21_000})
+             || near_firing(when, base, 1, COUNT_CYCLE_B, '{10_000})) begin
+        when += 500;
+      end
+      wait_until(when);
+      @(negedge clk);
+      timer_restart[port] = 1'b1;
+      model_start_port(port, linear + firing_lead(port));
+      @(negedge clk);
+      timer_restart[port] = 1'b0;
+      $display("restart pulse %0d on port %0d at %0d, counts now %0d and %0d", pulse, port, linear,
+               model_restart_count[0], model_restart_count[1]);
+    end
+    run_clocks(40_000);
+    finish_test();
+    missing = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int count = 0; count < 8; count++) begin
+        if (!restart_counts_seen[port][count]) begin
+          missing++;
+        end
+      end
+    end
+    $display("copies %0d, restart counts seen on port A %p, on port B %p", copies_received, restart_counts_seen[0],
+             restart_counts_seen[1]);
+    if (missing != 0 || model_restart_count[0] != 3'd1 || model_restart_count[1] != 3'd1) begin
+      fail($sformatf("%0d restart counts never seen in a copy, final counts %0d and %0d", missing,
+                     model_restart_count[0], model_restart_count[1]));
+    end
+  endtask
+
   function automatic bit known_test(string name);
-    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "first_change" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random" || name == "restart_back_cycle" || name == "forward_armed" || name == "forward_armed_short" || name == "first_change_step" || name == "intake_allowance";
+    return name == "random_heavy" || name == "smoke" || name == "enqueue_race" || name == "slot_timing" || name == "replicated" || name == "build_time" || name == "calendar_swap" || name == "first_change" || name == "aging_expiry" || name == "drr_carry" || name == "oversize" || name == "empty_containers" || name == "reset_mid" || name == "restart" || name == "no_buffer" || name == "tables" || name == "random" || name == "restart_back_cycle" || name == "forward_armed" || name == "forward_armed_short" || name == "first_change_step" || name == "intake_allowance" || name == "restart_count";
   endfunction
 
   // Each test runs in its own process
@@ -1125,6 +1197,14 @@
     wait (test_running);
     if (test_name == "intake_allowance") begin
       test_intake_allowance();
+      test_running = 0;
+    end
+  end
+
+  initial begin
+    wait (test_running);
+    if (test_name == "restart_count") begin
+      test_restart_count();
       test_running = 0;
     end
   end
