@@ -654,9 +654,9 @@ Limits
   larger increment, a frame just inside the limit can miss every opening and
   wait at the head of its class.
 - A container whose slot fired before a restart is recognised by a count of
-  restarts modulo 8. More than seven restarts of a port while such a
-  container is on its way from the firing of its slot to the acceptance of its
-  head flit let it pass as a container of the new time.
+  restarts modulo 8. Eight restarts of a port, or a multiple of eight, while
+  such a container is on its way from the firing of its slot to the acceptance
+  of its head flit let it pass as a container of the new time.
 - A forward step that passes a container's whole window, without a restart,
   leaves the container to wait for its class's next opening, where it delays
   the containers of that opening by its own wire time.
@@ -734,18 +734,37 @@ runner does.
      - exact
      - exact
      - ``staging_strict``, ``staging_drr``, ``staging_drr_random``
-   * - Containers queued across a step of -200 us, +300 us, +5 us and a
-       time set of +3 s, or delivered after it from slots fired before it
+   * - Containers of slots fired before a restart by a step of -200 us,
+       +300 us, 2^32 ns or a time set of +3 s, queued at the restart or
+       delivered after it with the old count, one of them with its head
+       taken in the clock of the pulse
      - dropped
      - every such container, one ``DROP_TIME_STEP`` event each
      - ``container_step_back``, ``container_time_set``,
-       ``container_step_forward``
-   * - Containers of the new time after those steps, clocks after their
-       container time
+       ``container_step_forward``, ``restart_count_drop``
+   * - Containers with the new count after those restarts and after nine
+       restarts (count wrapped), clocks after their container time
      - 8
      - 2
      - ``container_step_back``, ``container_time_set``,
-       ``container_step_forward``
+       ``container_step_forward``, ``restart_count_drop``
+   * - Containers waiting across steps of -40 ns, +40 ns, -20 us, +1 us and
+       -90 us, and one delivered after a step of +40 ns with
+       ``PACKING_LEAD`` lowered from 20,000 to 8,000 ns, clocks after their
+       container time
+     - 8, none dropped
+     - 2, none dropped
+     - ``step_small_kept``, ``lead_lowered_after_step``
+   * - Containers whose time a forward step of 5 or 10 us passed inside
+       their window, clocks after the step
+     - at once (8 checked)
+     - 2 after the step of 10 us, 3 after the step of 5 us
+     - ``container_step_forward``, ``step_passes_time``
+   * - Container whose window a forward step of 10 us passed, clocks after
+       its class's next opening, ahead of that opening's container
+     - at the opening (8 checked)
+     - 3
+     - ``step_passes_time``
    * - Clocks between the starts of back-to-back frames of one class of 20,
        64 and 200 bytes (5, 16 and 50 words), ``tready`` high in every clock
      - none stated
@@ -758,18 +777,21 @@ engine, its gate, its guard band and its container time, and that no class
 ranking above it had a frame ready when it started. It checks every cell
 read and free against the cells the unit owns, and at the end of each test
 that every cell came back, every drop was counted and every timestamp
-matches. It marks the containers that each time step drops by the rules of
-Time steps, from the clocks in which head flits were accepted and first words
-offered, and requires that none of them is sent and that each is counted once
-as ``DROP_TIME_STEP`` on the port set. In every clock it compares
+matches. It counts the ``cycle.restart`` pulses as the unit does and marks the
+containers that each restart drops by the rules of Time steps, from the clocks
+in which head flits were accepted and first words offered and from the
+``restart_count`` that each container carries. It requires that none of them
+is sent and that each is counted once as ``DROP_TIME_STEP`` on the port set.
+Host frames carry a ``restart_count`` of 0, as the host port sends them, and
+must never be dropped at a restart. In every clock it compares
 ``timestamp_valid`` and ``timestamp_tag`` of both interfaces with the
 first-word handshakes of tagged frames, and ``timestamp_drop_valid`` with
 the first clock of each ``DROP_OVERSIZE`` event of a tagged frame. At the end of each test it
 requires, for every tagged frame, exactly one timestamp and no drop signal
 if it was sent, exactly one drop signal with its tag and no timestamp if it
 was dropped as oversize, and neither if it was dropped at a time step (the
-tagged container of ``container_step_back``). The ``oversize`` and
-``window_oversize`` tests send tagged frames that are dropped at entry, at
+tagged containers of ``container_step_back`` and ``restart_count_drop``). The
+``oversize`` and ``window_oversize`` tests send tagged frames that are dropped at entry, at
 the head by a lowered ``max_length`` and at the head by the window rule, with the statistics port stalled part
 of the time. The ``link_bypass`` test sends short frames about as fast as they leave, so
 that a class's next frame is popped in the clock after a frame was queued
@@ -780,8 +802,9 @@ last express frame of each class and reports it when the class's gate state
 falls at a time that frame had not yet reached. It also times each rise of
 ``hold_request`` against the set-and-hold entry that comes into force next
 (see the Formal proofs chapter), and it asserts that ``timestamp_drop_valid``
-is high only in the first clock of a ``DROP_OVERSIZE`` event on ``stat`` and
-that no container marked by a time step starts.
+is high only in the first clock of a ``DROP_OVERSIZE`` event on ``stat``, that
+no container marked by a restart starts, and that nothing starts in the clock
+of a restart pulse, whose marks take effect a clock later.
 The Formal proofs chapter also gives a
 bounded proof of the express rule on the gate list and selection. No make
 target measures this unit's coverage yet, and a top-level run has not been

@@ -322,6 +322,8 @@ descriptor):
      - Frame length in bytes, without FCS
    * - ``container_time``
      - Low 32 bits of the container time
+   * - ``restart_count``
+     - ``restart`` pulses of the copy's port when the slot fired, modulo 8
    * - ``from_host``, ``timestamp_request``, ``timestamp_tag``, reserved
      - 0
 
@@ -531,8 +533,9 @@ current container.
 
 The unit testbench (``dv/unit/packer``) checks every container against a model
 of the queues, the calendar counters and the selection written from this
-document. Its tests cover enqueues in every clock around a slot's snapshot and
-removals, slots at offset 0 and below the firing lead (fire time and container time),
+document, and the ``restart_count`` of every copy against the pulses that the
+model counted on the copy's port up to the firing of its slot. Its tests cover
+enqueues in every clock around a slot's snapshot and removals, slots at offset 0 and below the firing lead (fire time and container time),
 records that reach the packer after a slot's container time less the lead,
 inside and after the intake allowance (``intake_allowance``),
 a stream on both ports, full-container build time with both ports firing
@@ -547,9 +550,13 @@ forward step past an armed base time, longer than a cycle
 (``forward_armed_short``), after which the new bank fires and the old one
 stops, the first change taken by the timer at a step shorter than a cycle,
 with ``change_armed`` falling in each of the six clocks from the one in which
-the step shows (``first_change_step``), refused cells, register and table
-access with a commit pause, reset in mid-traffic followed by a record and a register access in the first
-clock after init, and random traffic with back-pressure on every handshake.
+the step shows (``first_change_step``), restart pulses alternating between
+the ports, nine on each, with a stream copied to both ports, so that each copy
+carries its own port's count and both counts wrap past 7 (``restart_count``,
+each pulse at least 2 us away from every firing, because the model fires a few
+clocks ahead of the unit), refused cells, register and table access with a
+commit pause, reset in mid-traffic followed by a record and a register access
+in the first clock after init, and random traffic with back-pressure on every handshake.
 ``make test`` runs every test from random register values, and
 ``make properties`` runs every test again in the four-state simulator with the
 packer started from random two-state values and the checkers bound.
