@@ -266,7 +266,7 @@ first. The head flit carries ``desc_eth_egress_t``:
      - ``TC`` of the header
    * - ``length``
      - Frame length in bytes
-   * - ``stream``, ``container_time``, reserved fields
+   * - ``stream``, ``container_time``, ``restart_count``, reserved fields
      - 0
 
 Frames from the host leave in the order they were received, for each port.
