@@ -47,13 +47,18 @@ checker it belongs to.
        container whenever the selection has room for it (Slot calendar and
        packer, Calendars and cycle counters). ``check_slots_until`` also
        requires every slot due before a deadline to have been seen on every
-       port of its stream. A copy that a time step takes out of its wait
-       (Egress scheduler, Time steps) must never be offered, unless its
-       head flit can have reached the egress after the step and passed the
-       tests given there. The scoreboard counts each such copy that is not
-       offered as dropped, and ``check_counters`` compares the count with
-       the port's ``DROP_TIME_STEP`` counter. A container offered after the
-       window that holds its container time is an error when the express
+       port of its stream. A step no longer than the cycle time drops
+       nothing (Egress scheduler, Time steps), so a container queued across
+       it is checked like any other, and one whose time a forward step
+       passed is checked against the opening it waits for. A slot that
+       fires late at such a step is held to the 8-clock rule from 3 us
+       after the step, the latest time its copy can reach the egress, when
+       its gate is already open then. A copy of a slot fired before a step
+       that restarts the schedule must never be offered unless it started
+       before the step's clock. The scoreboard counts each such copy as
+       dropped, and ``check_counters`` compares the count with the port's
+       ``DROP_TIME_STEP`` counter. A container offered after the window
+       that holds its container time is an error when the express
        interface stood idle in that window for more than 8 clocks while the
        frame could still have ended before the close.
    * - Receive model (``rx_model.sv``)
@@ -129,13 +134,17 @@ comparison is the check.
      - Scoreboard, receive model
      - Cases of the design review, which feed the cover points of
        ``review_cover``.
-   * - ``stale_dropped``, ``stale_started``, ``stale_passed``,
-       ``stale_offered``
+   * - ``stale_dropped``, ``stale_started``, ``stale_offered``
      - Scoreboard
-     - Copies that a time step took out of their wait, settled as dropped,
-       as started before the step, as passed by the tests of a late head
-       flit, or as offered against them. Each offer against them is already
-       an error, and the drops are compared with the counters.
+     - Copies of slots fired before a restart, settled as dropped, as
+       started before the step, or as offered against the drop. Each offer
+       against the drop is already an error, and the drops are compared
+       with the counters.
+   * - ``late_offered_early``
+     - Scoreboard
+     - Copies of slots fired late at a forward step that were offered
+       before the latest time they can have reached the egress. The
+       8-clock rule runs from that time, so an earlier offer meets it.
    * - ``steps`` of the time output
      - Time tracker
      - Every step comes from a register write of the test, and the tests

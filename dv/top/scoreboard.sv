@@ -49,6 +49,14 @@ package kgw_scoreboard_pkg;
       return hidden;
     endfunction
 
+    // A step of a whole multiple of 2^32 ns leaves the 32-bit time output as it was. The test that made it names
+    // the clock in which it showed, and fold_step then moves the clocks from there on.
+    function void hidden_step(longint at_clock);
+      steps++;
+      step_clock = at_clock;
+      step_offset = 0;
+    endfunction
+
     // Restart after a reset of the block, whose time starts again
     function void restart();
       started = 1'b0;
@@ -92,19 +100,19 @@ package kgw_scoreboard_pkg;
     bit [15:0]    seen_number[NUM_PORTS];
     ref_container copies[NUM_PORTS];
     ref_selection selection;
+
+    // Latest time at which the copies of a slot fired late at a forward step reach the egress, or -1
+    longint       arrival_ns = -1;
   endclass
 
-  // Slot whose copies a time step takes out of their wait at the egress: one fired before the step whose
-  // copies had not started by the step's clock, or one fired late for a time that a forward step skipped.
-  // Either may also be sent when its head flit can have reached the egress after the step and passes the
-  // tests of Egress scheduler, Time steps.
+  // Slot fired before a step that restarts the schedule of its ports. Each copy that had not started by the
+  // step's clock is dropped at the egress (Egress scheduler, Time steps).
   class kgw_stale_slot;
     int           stream;
     longint       container_time;
     longint       fire_ns;
     longint       step_clock;
     bit [1:0]     pending;
-    bit           may_send;
     kgw_slot_record slot;
   endclass
 
@@ -135,21 +143,22 @@ package kgw_scoreboard_pkg;
     longint        hole_from[NUM_PORTS][$];
     longint        hole_to[NUM_PORTS][$];
 
-    // Slots due in [late_from, late_to) fire at late_to, after a forward step within a cycle
+    // Slots due in [late_from, late_to) fire at late_to, after a forward step within a cycle, and are sent late
     longint        late_from[$];
     longint        late_to[$];
 
     // Firing times of slots that fired before a time step, moved into the current time line
     longint        stepped_fire_ns[string];
 
-    // Slots whose copies a time step takes out of their wait. The egress drops each such copy as
-    // DROP_TIME_STEP when it reaches the head of its class (Egress scheduler, Time steps), so none of them may
-    // be offered after the step unless its head can have passed the tests of a late head.
+    // Slots fired before a restart. The egress drops each of their copies as DROP_TIME_STEP when it reaches the
+    // head of its class (Egress scheduler, Time steps), so none of them may be offered after the step.
     kgw_stale_slot stale[$];
     int            stale_dropped[NUM_PORTS];
     int            stale_started;
-    int            stale_passed;
     int            stale_offered;
+
+    // Copies of slots fired late at a forward step, offered before the latest time they can have arrived
+    int            late_offered_early;
 
     // Slots that the test expects the egress to drop as oversize
     int            oversize_expected[NUM_STREAMS];
@@ -317,39 +326,51 @@ package kgw_scoreboard_pkg;
 
     // Queued frames are moved into the stepped time line, so that their linear ages stay monotonic ones. A slot
     // that fired before the step but whose container is still to be seen took its snapshot in the old time
-    // line, so its firing time is moved with the frames. Its copies are held as stale until they are seen with
-    // an offer before the step's clock or are settled as dropped.
-    function void time_step(longint old_ns, longint offset);
+    // line, so its firing time is moved with the frames. A step no longer than the cycle leaves such a slot to
+    // be sent at its container time. On the ports that the step restarts, its copies are held as stale until
+    // they are seen with an offer before the step's clock or are settled as dropped.
+    function void time_step(longint old_ns, longint offset, bit [1:0] restarted);
       longint step_clock = time_track.step_clock;
-      longint new_ns = time_track.ring[step_clock % TIME_RING];
       resolve_stale(-1, "", step_clock);
       for (int s = 0; s < NUM_STREAMS; s++) begin
         longint at = next_slot_ns[s];
         bit moved = 1'b0;
-        for (int count = 0; listed[s] && at >= 0 && count < 8; count++) begin
+        bit [1:0] mask;
+        if (!listed[s] || packer.streams[s] == null) continue;
+        mask = packer.streams[s].port_mask;
+        for (int count = 0; at >= 0 && count < 8; count++) begin
           string key = slot_key(s, at);
-          bit may_send;
           if (!stepped_fire_ns.exists(key)) begin
             if (fire_time(at) > old_ns) break;
             stepped_fire_ns[key] = fire_time(at);
           end
-          may_send = late_head_passes(at, stepped_fire_ns[key] + snapshot_delay_max_ns - old_ns, new_ns);
           stepped_fire_ns[key] += offset;
-          $display("scoreboard: stream %0d slot %0d ns fired before the step, its snapshot time moves to %0d ns%s", s,
-                   at, stepped_fire_ns[key], may_send ? ", and it may still be sent" : "");
-          add_stale(s, at, stepped_fire_ns[key], step_clock, packer.streams[s].port_mask, may_send, null);
+          if ((mask & restarted) == 2'b00) begin
+            $display("scoreboard: stream %0d slot %0d ns fired before the step, its snapshot time moves to %0d ns", s,
+                     at, stepped_fire_ns[key]);
+            at = slot_after(s, at);
+            continue;
+          end
+
+          // A copy to a port that did not restart would still be sent, which the model does not follow
+          if ((mask & restarted) != mask) begin
+            error($sformatf("stream %0d slot %0d ns fired before a step that restarts only some of the ports %b",
+                            s, at, mask));
+          end
+          $display("scoreboard: stream %0d slot %0d ns fired before the restart, its copies are dropped", s, at);
+          add_stale(s, at, stepped_fire_ns[key], step_clock, mask & restarted, null);
           moved = 1'b1;
           at = slot_after(s, at);
         end
         if (moved) next_slot_ns[s] = at;
       end
 
-      // Slots with a copy seen before the step and another still to come
+      // Slots with a copy seen before the restart and another still to come
       foreach (slots[key]) begin
         kgw_slot_record slot = slots[key];
-        bit [1:0] left = slot.mask & ~(slot.seen | slot.dropped);
+        bit [1:0] left = slot.mask & ~(slot.seen | slot.dropped) & restarted;
         if (slot.seen != 2'b00 && left != 2'b00) begin
-          add_stale(slot.stream, slot.container_time, 0, step_clock, left, 1'b0, slot);
+          add_stale(slot.stream, slot.container_time, 0, step_clock, left, slot);
         end
       end
 
@@ -363,44 +384,15 @@ package kgw_scoreboard_pkg;
     endfunction
 
     function void add_stale(int stream, longint container_time, longint fire_ns, longint step_clock,
-                            bit [1:0] pending, bit may_send, kgw_slot_record slot);
+                            bit [1:0] pending, kgw_slot_record slot);
       kgw_stale_slot entry = new();
       entry.stream = stream;
       entry.container_time = container_time;
       entry.fire_ns = fire_ns;
       entry.step_clock = step_clock;
       entry.pending = pending;
-      entry.may_send = may_send;
       entry.slot = slot;
       stale.push_back(entry);
-    endfunction
-
-    // A container whose head flit reaches the egress up to late_ns after a step, which is no time when it is 0
-    // or less, may pass the tests of a head accepted after the step: its container time is not before the
-    // stepped time and not more than PACKING_LEAD plus 4,096 ns ahead of the time of its head, in the 32-bit
-    // wrap-safe comparison. The head reaches the egress within snapshot_delay_max_ns of the firing.
-    function bit late_head_passes(longint container_time, longint late_ns, longint new_ns);
-      int ahead = int'(container_time[31:0] - new_ns[31:0]);
-      if (late_ns <= 0) return 1'b0;
-      return ahead >= 0 && longint'(ahead) <= packing_lead_at(container_time) + 4096 + late_ns;
-    endfunction
-
-    // Slots that fire late at the new time for the time a forward step within a cycle skipped. Those whose
-    // container time lies before the stepped time are dropped at the egress, because their heads reach it
-    // within PACKING_LEAD plus 4,096 ns of the step.
-    function void skipped_slots(longint new_ns);
-      longint step_clock = time_track.step_clock;
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        longint at = next_slot_ns[s];
-        bit moved = 1'b0;
-        for (int count = 0; listed[s] && at >= 0 && at < new_ns && count < 64; count++) begin
-          $display("scoreboard: stream %0d slot %0d ns fires at the step to %0d ns and is dropped", s, at, new_ns);
-          add_stale(s, at, fire_time(at), step_clock, packer.streams[s].port_mask, 1'b0, null);
-          moved = 1'b1;
-          at = slot_after(s, at);
-        end
-        if (moved) next_slot_ns[s] = at;
-      end
     endfunction
 
     function int find_stale(string key);
@@ -434,7 +426,7 @@ package kgw_scoreboard_pkg;
           if (!entry.pending[p]) continue;
           counters.count_port(p, DROP_TIME_STEP);
           stale_dropped[p]++;
-          $display("scoreboard: stream %0d slot %0d ns, taken out of its wait by the step in clock %0d, dropped on port %0d",
+          $display("scoreboard: stream %0d slot %0d ns, fired before the restart in clock %0d, dropped on port %0d",
                    entry.stream, entry.container_time, entry.step_clock, p);
         end
         stepped_fire_ns.delete(key);
@@ -581,6 +573,22 @@ package kgw_scoreboard_pkg;
       schedule.from_ns = from_ns;
       $display("scoreboard: port %0d gate list restarts in the cycle at %0d ns, its schedule now runs from %0d ns",
                port, from_ns + schedule.cycle_time, from_ns);
+    endfunction
+
+    // PACKING_LEAD written while a calendar runs. Slots from from_ns on fire by the new lead, and those before it
+    // fired by the old one.
+    function void lead_change(int port, longint from_ns, longint lead);
+      ref_calendar current = calendars[port][calendars[port].size()-1];
+      ref_calendar changed = new();
+      changed.port = port;
+      changed.from_ns = from_ns;
+      changed.cycle_time = current.cycle_time;
+      changed.base_time = current.base_time;
+      changed.lead = lead;
+      changed.offset = current.offset;
+      changed.stream = current.stream;
+      calendars[port].push_back(changed);
+      $display("scoreboard: port %0d slots from %0d ns fire %0d ns ahead", port, from_ns, firing_lead(lead));
     endfunction
 
     // Slot whose container the egress drops as oversize. The packer builds it from the records that were
@@ -794,7 +802,7 @@ package kgw_scoreboard_pkg;
       last_express[frame.port] = frame;
     endfunction
 
-    // A copy of a slot fired before a time step is sent only if it started before the step's clock. One offered
+    // A copy of a slot fired before a restart is sent only if it started before the step's clock. One offered
     // later is an error, unless it is a slot of the new time with the same container time, which comes after
     // the stale one is settled. Returns 1 when the copy was taken as a stale one.
     function bit stale_copy(ref_container seen, kgw_tx_frame frame, string key);
@@ -810,11 +818,9 @@ package kgw_scoreboard_pkg;
       entry.pending[p] = 1'b0;
       if (started) begin
         stale_started++;
-      end else if (entry.may_send) begin
-        stale_passed++;
       end else begin
         stale_offered++;
-        error($sformatf("port %0d container of stream %0d, time %0d ns, taken out of its wait by the time step in clock %0d, offered at %0d ns after it, when it must be dropped",
+        error($sformatf("port %0d container of stream %0d, time %0d ns, fired before the restart in clock %0d, offered at %0d ns after it, when it must be dropped",
                         p, seen.stream, seen.container_time, entry.step_clock, frame.offer_ns));
       end
       if (entry.slot == null) begin
@@ -823,7 +829,6 @@ package kgw_scoreboard_pkg;
       end
       check_copy(entry.slot, seen, frame);
       entry.slot.seen_number[p] = seen.sequence_number;
-      if (!started && entry.may_send) check_offer(entry.slot, frame);
       last_express[p] = frame;
       return 1'b1;
     endfunction
@@ -836,7 +841,8 @@ package kgw_scoreboard_pkg;
       int uncertain;
       int s = seen.stream;
       longint fire_ns = fire_time(seen.container_time);
-      if (stepped_fire_ns.exists(key)) begin
+      bit stepped = stepped_fire_ns.exists(key);
+      if (stepped) begin
         fire_ns = stepped_fire_ns[key];
         stepped_fire_ns.delete(key);
         show_queues(s, fire_ns);
@@ -870,6 +876,9 @@ package kgw_scoreboard_pkg;
       check_certain(slot.selection, seen, fire_ns);
       slot.stream = s;
       slot.container_time = seen.container_time;
+      if (!stepped && fire_ns > seen.container_time - firing_lead_at(seen.container_time)) begin
+        slot.arrival_ns = fire_ns + snapshot_delay_max_ns;
+      end
       slot.sequence_number = sequencer.take(s);
       slot.mask = packer.streams[s].port_mask;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1026,6 +1035,18 @@ package kgw_scoreboard_pkg;
       reference_clock = time_track.first_clock_at(reference_ns);
       shared = last_express[p] != null && last_express[p].last_ns >= open_ns;
       if (shared && last_express[p].last_clock > reference_clock) reference_clock = last_express[p].last_clock;
+
+      // A slot fired late at a forward step may reach the egress after its gate opened, and the bound then runs
+      // from the latest time it can have arrived
+      if (slot.arrival_ns > reference_ns) begin
+        longint arrival_clock;
+        if (frame.offer_ns <= slot.arrival_ns) begin
+          late_offered_early++;
+          return;
+        end
+        arrival_clock = time_track.first_clock_at(slot.arrival_ns);
+        if (arrival_clock > reference_clock) reference_clock = arrival_clock;
+      end
       if (reference_clock < 0) begin
         error($sformatf("port %0d stream %0d: reference time %0d ns is out of reach", p, slot.stream,
                         reference_ns));
@@ -1168,8 +1189,10 @@ package kgw_scoreboard_pkg;
                certain_taken, ambiguous_taken);
       $display("scoreboard: %0d slots missed, %0d of %0d guard bands overrun", slots_missed, guard_overruns,
                guard_checked);
-      $display("scoreboard: copies taken out of their wait by a time step: %0d and %0d dropped, %0d started before it, %0d passed its tests, %0d offered against them",
-               stale_dropped[0], stale_dropped[1], stale_started, stale_passed, stale_offered);
+      $display("scoreboard: copies of slots fired before a restart: %0d and %0d dropped, %0d started before it, %0d offered against the drop",
+               stale_dropped[0], stale_dropped[1], stale_started, stale_offered);
+      $display("scoreboard: %0d copies of slots fired late at a step offered before their latest arrival",
+               late_offered_early);
     endfunction
   endclass
 

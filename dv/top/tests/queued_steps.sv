@@ -32,7 +32,7 @@ endtask
 
 // Port A running the list of restart_before_base from base B, with one class 7 stream, express and strict as
 // after reset, whose slots at 30.5 us and 91 us are fed from every channel
-task automatic queued_setup(string label, output longint base);
+task automatic queued_setup(string label, output longint base, input longint lead = QUEUED_LEAD);
   ref_gate_entry entries[$];
   ref_stream entry;
   longint offsets[$] = '{30500, 91000};
@@ -48,18 +48,19 @@ task automatic queued_setup(string label, output longint base);
   fork
     watch_hold(0, 64'h7FFF_FFFF_FFFF_0000);
   join_none
-  sched_start(0, entries, QUEUED_CYCLE, QUEUED_LEAD, 2000, 500, offsets, streams, base);
+  sched_start(0, entries, QUEUED_CYCLE, lead, 2000, 500, offsets, streams, base);
   fork
     queued_feed(base);
   join_none
-  $display("%s: base B = %0d ns, class 7 slots at 30.5 us and 91 us on port A", label, base);
+  $display("%s: base B = %0d ns, class 7 slots at 30.5 us and 91 us on port A, packing lead %0d ns", label, base,
+           lead);
 endtask
 
 // The container of a slot must be built before the step, so the stream's container counter must already
 // count it beside those seen on the port
-task automatic queued_built(string label, longint base, longint container_time);
+task automatic queued_built(string label, longint base, longint container_time, longint check_ns = -1);
   bit [31:0] built;
-  wait_until_ns(container_time - 3500);
+  wait_until_ns((check_ns < 0) ? container_time - 3500 : check_ns);
   read_counter(STAT_SET_STREAM, QUEUED_STREAM, STAT_CONTAINERS, built);
   $display("%s: at %s, %0d containers built and %0d seen", label, from_base(time_track.linear_ns, base), built,
            sb.containers_built[QUEUED_STREAM]);
@@ -98,6 +99,43 @@ function automatic void queued_offers(string label, longint base, longint after_
     end
   end
   if (!found) error($sformatf("%s: no container of %s was offered after the step", label, from_base(expected_ns, base)));
+endfunction
+
+// Offer of the stream's container of a time on port A between two clocks, or null
+function automatic kgw_tx_frame queued_offer(longint after_clock, longint until_clock, longint container_ns,
+                                             output bit [15:0] number);
+  number = 0;
+  foreach (tx_frames[0][0][i]) begin
+    kgw_tx_frame frame = tx_frames[0][0][i];
+    ref_container seen = new();
+    if (frame.offer_clock <= after_clock || frame.offer_clock > until_clock || !seen.parse(frame.data)) continue;
+    if (seen.stream != QUEUED_STREAM || seen.container_time != container_ns) continue;
+    number = seen.sequence_number;
+    return frame;
+  end
+  return null;
+endfunction
+
+// The stream's container of a time must be offered within 8 clocks of a reference time in the same time line,
+// the clocks counted from the times, 3 ns each. Returns the offer, or null.
+function automatic kgw_tx_frame queued_on_time(string label, longint base, longint after_clock, longint until_clock,
+                                               longint container_ns, longint reference_ns, string reference,
+                                               output bit [15:0] number);
+  kgw_tx_frame frame = queued_offer(after_clock, until_clock, container_ns, number);
+  longint clocks;
+  if (frame == null) begin
+    error($sformatf("%s: no container of %s was offered", label, from_base(container_ns, base)));
+    return null;
+  end
+  clocks = (frame.offer_ns >= reference_ns) ? (frame.offer_ns - reference_ns) / 3 : -1;
+  $display("%s: container of %s, sequence number %0d, offered at %s, %0d clocks after %s", label,
+           from_base(container_ns, base), number, from_base(frame.offer_ns, base), clocks, reference);
+  if (clocks < 0 || clocks > 8) begin
+    error($sformatf("%s: the container of %s was offered at %s, %0d clocks after %s at %s (limit 8)", label,
+                    from_base(container_ns, base), from_base(frame.offer_ns, base), clocks, reference,
+                    from_base(reference_ns, base)));
+  end
+  return frame;
 endfunction
 
 // Port A's count of containers dropped at a time step
@@ -216,10 +254,14 @@ task automatic test_step_ahead_queued();
   longint new_ns;
   longint first_clock;
   longint second_clock;
+  kgw_tx_frame late;
+  bit [15:0] late_number;
+  bit [15:0] number;
   $display("step_ahead_queued: steps of +20 us and +200 us at 89.2 us into a cycle while the container of 91 us waits");
   queued_setup("step_ahead_queued", base);
 
-  // The container of B + 341 us is dropped, and the next one due is B + 405.5 us
+  // The first step passes the time of B + 341 us and leaves 0.8 us of its window, too short for its 1,472 ns on
+  // the wire. The container waits for the next opening of class 7 at B + 405 us and goes ahead of B + 405.5 us.
   queued_built("step_ahead_queued", base, base + 341000);
   step_time(base + 339200, 20000, old_ns, new_ns);
   first_clock = time_track.step_clock;
@@ -233,9 +275,18 @@ task automatic test_step_ahead_queued();
 
   wait_until_ns(base + 9 * QUEUED_CYCLE);
   hold_flush(0);
-  queued_offers("step_ahead_queued", base, first_clock, second_clock, base + 341000, base + 405500);
+  late = queued_on_time("step_ahead_queued", base, first_clock, second_clock, base + 341000, base + 405000,
+                        "the opening of class 7", late_number);
+  if (late != null) begin
+    void'(queued_on_time("step_ahead_queued", base, first_clock, second_clock, base + 405500,
+                         (late.last_ns > base + 405500) ? late.last_ns : base + 405500,
+                         "the last word of the late container or its own time", number));
+    if (number != late_number + 16'd1) begin
+      error($sformatf("step_ahead_queued: sequence number %0d after the late container's %0d", number, late_number));
+    end
+  end
   queued_offers("step_ahead_queued", base, second_clock, time_track.clock, base + 466000, base + 780500);
-  queued_dropped("step_ahead_queued", 2);
+  queued_dropped("step_ahead_queued", 1);
   sb.check_slots_until(base + 9 * QUEUED_CYCLE - 20000);
   check_counters(streams);
   $display("step_ahead_queued: hold compared in %0d clocks, %0d differ from the model", hold_compared[0],

@@ -266,10 +266,14 @@ endtask
 task automatic follow_step(longint offset_ns, output longint old_ns, output longint new_ns);
   longint magnitude = (offset_ns < 0) ? -offset_ns : offset_ns;
   longint step_clock = time_track.step_clock;
+  bit [1:0] restarted = '0;
   containers_at_step = sb.containers_seen[0] + sb.containers_seen[1];
   new_ns = time_track.ring[step_clock % TIME_RING];
   old_ns = time_track.ring[(step_clock - 1) % TIME_RING];
-  sb.time_step(old_ns, offset_ns);
+  for (int p = 0; p < PORTS; p++) begin
+    if (sb.schedules[p].size() > 0) restarted[p] = magnitude > sb.schedules[p][sb.schedules[p].size()-1].cycle_time;
+  end
+  sb.time_step(old_ns, offset_ns, restarted);
   $display("tb: time stepped from %0d ns to %0d ns in clock %0d", old_ns, new_ns, step_clock);
   if (time_track.step_offset != offset_ns) error($sformatf("time step of %0d ns, expected %0d ns",
                                                            time_track.step_offset, offset_ns));
@@ -283,10 +287,8 @@ task automatic follow_step(longint offset_ns, output longint old_ns, output long
 
   // Follow the step in the schedule model, and leave the clocks of the walk or the restart out of the hold check
   for (int p = 0; p < PORTS; p++) begin
-    ref_schedule schedule;
     if (sb.schedules[p].size() == 0) continue;
-    schedule = sb.schedules[p][sb.schedules[p].size()-1];
-    if (magnitude > schedule.cycle_time) begin
+    if (restarted[p]) begin
       sb.restart(p, old_ns, new_ns);
       hold_restart_clock.push_back(step_clock);
       hold_skip_from.push_back(step_clock);
@@ -295,7 +297,6 @@ task automatic follow_step(longint offset_ns, output longint old_ns, output long
       gate_span_t skipped[$];
       sb.port_spans(p, old_ns, new_ns, skipped);
       sb.late_slots(old_ns + 1, new_ns);
-      sb.skipped_slots(new_ns);
       hold_skip_from.push_back(step_clock);
       hold_skip_to.push_back(step_clock + 3 * skipped.size() + 6);
     end

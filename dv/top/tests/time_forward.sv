@@ -38,7 +38,8 @@ task automatic test_time_forward();
   sb.check_slots_until(start + cycle + 40000);
   $display("time_forward: step 1 done, %0d containers", sb.containers_seen[0]);
 
-  // Step 100 us forward from 5 us into a cycle, over a hold, a release and two slots of the window
+  // Step 100 us forward from 5 us into a cycle, over a hold, a release and two slots of the window. Those slots
+  // fire at the step and their containers wait for the next opening of class 7 at 115 us, ahead of its own.
   start = cycle_start_at(base, cycle, time_track.linear_ns) + cycle;
   step_time(start + 5000, 100000, old_ns, new_ns);
   wait_until_ns(start + 3 * cycle + 50000);
@@ -54,5 +55,6 @@ task automatic test_time_forward();
   $display("time_forward: step 3 done, %0d containers, %0d offers checked, hold compared in %0d clocks",
            sb.containers_seen[0], sb.offers_checked, hold_compared[0]);
   check_counters(streams);
+  queued_dropped("time_forward", 0);
   foreach (streams[i]) check_stream_drops(streams[i], DROP_EXPIRED, 0);
 endtask

@@ -61,7 +61,9 @@ task automatic test_time_forward_armed();
   sched_start(0, list_one, cycle, lead, 2000, 1000, offsets_one, streams_one, base);
   start_can();
 
-  // Step 1: arm list two two cycles ahead, then step 40 us from 25 us before its base time
+  // Step 1: arm list two two cycles ahead, then step 40 us from 25 us before its base time. The old list's slot
+  // at 115 us and the new list's slot at 0 fire at the step, and their containers wait for the opening of
+  // class 7 at 50 us.
   start = cycle_start_at(base, cycle, time_track.linear_ns) + cycle;
   wait_until_ns(start + 50000);
   swap_base = start + 2 * cycle;
@@ -76,7 +78,8 @@ task automatic test_time_forward_armed();
   sb.check_slots_until(swap_base + 2 * cycle);
   $display("time_forward_armed: step 1 done, %0d containers", sb.containers_seen[0]);
 
-  // Step 2: arm list one back, then step two cycles and 30 us from 60 us into the cycle two before its base
+  // Step 2: arm list one back, then step two cycles and 30 us from 60 us into the cycle two before its base.
+  // The restart drops the container of 60 us, which waits for its time.
   start = cycle_start_at(swap_base, cycle, time_track.linear_ns) + cycle;
   wait_until_ns(start + 20000);
   swap_base = start + 2 * cycle;
@@ -93,4 +96,5 @@ task automatic test_time_forward_armed();
   $display("time_forward_armed: step 2 done, %0d containers, %0d offers checked, hold compared in %0d clocks",
            sb.containers_seen[0], sb.offers_checked, hold_compared[0]);
   check_counters(streams_one);
+  queued_dropped("time_forward_armed", 1);
 endtask
