@@ -1017,6 +1017,7 @@ module tb;
   `include "tests/hold_after_restart.sv"
   `include "tests/hold_first_entry.sv"
   `include "tests/queued_steps.sv"
+  `include "tests/step_containers.sv"
   `include "tests/hold_early_restart.sv"
   `include "tests/local_forward.sv"
   `include "tests/egress_store_full.sv"
@@ -1193,6 +1194,9 @@ module tb;
   `KGW_TEST(step_back_queued)
   `KGW_TEST(set_ahead_queued)
   `KGW_TEST(step_ahead_queued)
+  `KGW_TEST(step_phase_kept)
+  `KGW_TEST(step_lead_lowered)
+  `KGW_TEST(step_wrap_restart)
   `KGW_TEST(hold_early_restart)
   `KGW_TEST(local_forward)
   `KGW_TEST(egress_store_full)
