@@ -522,9 +522,10 @@ A step no longer than the cycle time leaves every container where it is.
 The gate list keeps its cycles (below), so a container whose time the step
 leaves to come is sent at its container time, in its window of the new time,
 as without the step. A forward step that passes a container's time makes it
-late. It starts as soon as its gate is open, and if the step also passed its
-window, it waits at the head of its class for the next opening, where it goes
-ahead of the containers of that opening.
+late. It starts as soon as its gate is open and the rest of the window takes
+its wire time. If the step passed its window, or left too little of it for
+the frame, it waits at the head of its class for the next opening, where it
+goes ahead of the containers of that opening.
 
 A step that restarts the schedule ends the wait of every container
 (``from_host`` = 0) of a slot that the packer fired before the restart,
@@ -532,9 +533,10 @@ wherever the container is. The packer writes into each copy's descriptor the
 number of ``cycle.restart`` pulses of that copy's port, modulo 8, that it had
 seen when the slot fired (packer chapter, Calendars and cycle counters), and
 the unit counts its own pulses in the same way. A container whose count
-differs from the unit's when its head flit is accepted, and every container
-whose head flit was accepted before the clock of the pulse and that has not
-started by then, is dropped when it reaches the head of its class, whatever
+differs from the unit's when its head flit is accepted (the unit's count
+includes a pulse in the clock of acceptance), and every container whose head
+flit was accepted before the clock of the pulse and that has not started by
+then, is dropped when it reaches the head of its class, whatever
 its gate and container time, with one ``DROP_TIME_STEP`` event. Its cells are
 freed as for a frame dropped as oversize at the head, and the classes behind
 it go on as usual. Such a container was built for the schedule of the old
