@@ -253,6 +253,7 @@ task automatic test_step_ahead_queued();
   longint old_ns;
   longint new_ns;
   longint first_clock;
+  longint first_new_ns;
   longint second_clock;
   kgw_tx_frame late;
   bit [15:0] late_number;
@@ -260,11 +261,12 @@ task automatic test_step_ahead_queued();
   $display("step_ahead_queued: steps of +20 us and +200 us at 89.2 us into a cycle while the container of 91 us waits");
   queued_setup("step_ahead_queued", base);
 
-  // The first step passes the time of B + 341 us and leaves 0.8 us of its window, too short for its 1,472 ns on
-  // the wire. The container waits for the next opening of class 7 at B + 405 us and goes ahead of B + 405.5 us.
+  // The first step passes the time of B + 341 us into B + 359.2 us. Class 7 stays open until B + 375 us, because
+  // the set-and-release entry after its window opens every class, so the late container starts at once.
   queued_built("step_ahead_queued", base, base + 341000);
   step_time(base + 339200, 20000, old_ns, new_ns);
   first_clock = time_track.step_clock;
+  first_new_ns = new_ns;
   $display("step_ahead_queued: stepped from %s to %s", from_base(old_ns, base), from_base(new_ns, base));
 
   // The container of B + 466 us is dropped, and the restart goes on with the cycle of B + 750 us
@@ -275,12 +277,11 @@ task automatic test_step_ahead_queued();
 
   wait_until_ns(base + 9 * QUEUED_CYCLE);
   hold_flush(0);
-  late = queued_on_time("step_ahead_queued", base, first_clock, second_clock, base + 341000, base + 405000,
-                        "the opening of class 7", late_number);
+  late = queued_on_time("step_ahead_queued", base, first_clock, second_clock, base + 341000, first_new_ns,
+                        "the first step", late_number);
   if (late != null) begin
-    void'(queued_on_time("step_ahead_queued", base, first_clock, second_clock, base + 405500,
-                         (late.last_ns > base + 405500) ? late.last_ns : base + 405500,
-                         "the last word of the late container or its own time", number));
+    void'(queued_on_time("step_ahead_queued", base, first_clock, second_clock, base + 405500, base + 405500,
+                         "its own time", number));
     if (number != late_number + 16'd1) begin
       error($sformatf("step_ahead_queued: sequence number %0d after the late container's %0d", number, late_number));
     end
