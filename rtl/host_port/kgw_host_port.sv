@@ -81,6 +81,7 @@ module kgw_host_port
     .synced(synced),
     .alloc_valid(ingress_buffer.alloc_valid),
     .alloc_ready(ingress_buffer.alloc_ready),
+    .alloc_account(ingress_buffer.alloc_account),
     .alloc_resp_valid(ingress_buffer.alloc_resp_valid),
     .alloc_resp_ok(ingress_buffer.alloc_resp_ok),
     .alloc_resp_handle(ingress_buffer.alloc_resp_handle),
@@ -115,7 +116,6 @@ module kgw_host_port
   );
 
   // Host ingress allocates, writes and frees only
-  assign ingress_buffer.alloc_account = ACCOUNT_HOST_TO_PORT;
   assign ingress_buffer.read_valid = 1'b0;
   assign ingress_buffer.read_handle = '0;
   assign ingress_buffer.link_write_valid = 1'b0;

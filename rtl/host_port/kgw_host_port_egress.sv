@@ -296,9 +296,12 @@ module kgw_host_port_egress
   end
 
   // Free each cell after its last word
+  // The free leaves from a registered head, because the buffer manager arbitrates its clients in
+  // the clock of the request and a head picked by the read pointer made a path into the others.
   kgw_fifo #(
     .WIDTH(CELL_W),
-    .DEPTH(RELEASE_DEPTH)
+    .DEPTH(RELEASE_DEPTH),
+    .REGISTERED_HEAD(1'b1)
   ) u_release (
     .clk(clk),
     .rst_n(rst_n),

@@ -19,6 +19,7 @@ module kgw_host_port_ingress
   // Cell allocation and write
   output logic                     alloc_valid,
   input  logic                     alloc_ready,
+  output account_t                 alloc_account,
   input  logic                     alloc_resp_valid,
   input  logic                     alloc_resp_ok,
   input  cell_t                    alloc_resp_handle,
@@ -47,6 +48,12 @@ module kgw_host_port_ingress
 
   localparam int unsigned BEATS_W = 9;
   localparam int unsigned MAX_BEATS = (HOST_MAX_FRAME + 3) / 4;
+  localparam int unsigned BUFFER_QUEUE_DEPTH = 2;
+
+  typedef struct packed {
+    cell_t                handle;
+    logic [CELL_BITS-1:0] data;
+  } cell_write_t;
 
   // Intake state
   logic beat;
@@ -78,6 +85,8 @@ module kgw_host_port_ingress
   logic [1:0] request_issued;
   logic [1:0] request_pending;
   logic [$clog2(ANSWER_DEPTH+1)-1:0] outstanding;
+  logic alloc_offer;
+  logic alloc_taken;
   logic answer_valid;
   logic answer_pop;
   logic answer_ok;
@@ -91,6 +100,11 @@ module kgw_host_port_ingress
   logic [CELL_COUNT_FIELD_W-1:0] cells_a;
   logic [CELL_COUNT_FIELD_W-1:0] cells_b;
   logic answer_taken;
+  logic write_offer;
+  logic write_taken;
+  cell_write_t write_in;
+  cell_write_t write_head;
+  logic [$clog2(BUFFER_QUEUE_DEPTH+1)-1:0] writes_queued;
 
   // Accept beats while every queue a beat can fill has room
   assign room = cell_in_ready && info_in_ready && request_in_ready;
@@ -246,9 +260,9 @@ module kgw_host_port_ingress
   );
 
   assign request_pending = request_head & ~request_issued;
-  assign alloc_valid = operational && request_valid && request_pending != 2'b00
+  assign alloc_offer = operational && request_valid && request_pending != 2'b00
                        && 32'(outstanding) < ANSWER_DEPTH;
-  assign request_pop = alloc_valid && alloc_ready && request_pending != 2'b11;
+  assign request_pop = alloc_offer && alloc_taken && request_pending != 2'b11;
 
   // Track the first copy and the answers due
   always_ff @(posedge clk) begin
@@ -258,13 +272,35 @@ module kgw_host_port_ingress
     end else begin
       if (request_pop) begin
         request_issued <= '0;
-      end else if (alloc_valid && alloc_ready) begin
+      end else if (alloc_offer && alloc_taken) begin
         request_issued[0] <= 1'b1;
       end
-      outstanding <= outstanding + ($bits(outstanding))'(alloc_valid && alloc_ready)
+      outstanding <= outstanding + ($bits(outstanding))'(alloc_offer && alloc_taken)
                      - ($bits(outstanding))'(answer_pop);
     end
   end
+
+  // Queue allocations in flops before the buffer manager
+  // The buffer manager arbitrates its clients in the clock of the request, so a request formed
+  // here from the queue heads made a path through its arbiters into the other clients.
+  kgw_fifo #(
+    .WIDTH($bits(account_t)),
+    .DEPTH(BUFFER_QUEUE_DEPTH),
+    .REGISTERED_HEAD(1'b1)
+  ) u_alloc_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(alloc_offer),
+    .in_ready(alloc_taken),
+    .in_data(ACCOUNT_HOST_TO_PORT),
+    .out_valid(alloc_valid),
+    .out_ready(alloc_ready),
+    .out_data(alloc_account),
+    // Fill level not used
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // Answers come back in request order, six clocks later
   kgw_fifo #(
@@ -286,19 +322,39 @@ module kgw_host_port_ingress
   assign copy_needed = cell_valid && cell_head.has_cell
                        && (cell_head.ports & ~copies_done) != 2'b00;
   assign copy = !(cell_head.ports[0] && !copies_done[0]);
-  assign write_valid = copy_needed && answer_valid && answer_ok && handle_ready[copy];
-  assign write_handle = answer_handle;
-  assign write_data = cell_head.data;
+  assign write_offer = copy_needed && answer_valid && answer_ok && handle_ready[copy];
   assign answer_taken = copy_needed && answer_valid
-                        && (!answer_ok || (write_ready && handle_ready[copy]));
+                        && (!answer_ok || (write_taken && handle_ready[copy]));
   assign answer_pop = answer_taken;
 
   // Pass the handle to the port of this copy
   always_comb begin
     handle_valid = '0;
-    handle_valid[copy] = write_valid && write_ready;
+    handle_valid[copy] = write_offer && write_taken;
     handle = {answer_handle, answer_handle};
   end
+
+  // Queue cell writes in flops before the buffer manager
+  assign write_in = '{handle: answer_handle, data: cell_head.data};
+
+  kgw_fifo #(
+    .WIDTH($bits(cell_write_t)),
+    .DEPTH(BUFFER_QUEUE_DEPTH),
+    .REGISTERED_HEAD(1'b1)
+  ) u_write_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(write_offer),
+    .in_ready(write_taken),
+    .in_data(write_in),
+    .out_valid(write_valid),
+    .out_ready(write_ready),
+    .out_data(write_head),
+    .count(writes_queued)
+  );
+
+  assign write_handle = write_head.handle;
+  assign write_data = write_head.data;
 
   // Close the frame, marked if a cell was refused
   always_comb begin
@@ -308,9 +364,12 @@ module kgw_host_port_ingress
     end
   end
 
-  assign record_valid = cell_valid && !copy_needed && cell_head.last && info_valid;
+  // Hold the record until the frame's writes have left the queue, so that the sender can neither
+  // send nor free a cell whose write has not reached the buffer manager
+  assign record_valid = cell_valid && !copy_needed && cell_head.last && info_valid
+                        && writes_queued == '0;
   assign info_pop = record_valid && record_ready;
-  assign cell_pop = cell_valid && !copy_needed && (!cell_head.last || (info_valid && record_ready));
+  assign cell_pop = cell_valid && !copy_needed && (!cell_head.last || (record_valid && record_ready));
 
   // Count the stored copies
   always_ff @(posedge clk) begin

@@ -31,6 +31,8 @@ module kgw_host_port_sender
   logic [NUM_PORTS-1:0][6:0] unused_handle_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam int unsigned FREE_QUEUE_DEPTH = 2;
+
   typedef enum logic [2:0] {
     PHASE_CELLS_A  = 3'd0,
     PHASE_CELLS_B  = 3'd1,
@@ -55,6 +57,8 @@ module kgw_host_port_sender
   logic [NUM_PORTS-1:0] queue_pop;
   cell_t [NUM_PORTS-1:0] queue_head;
   logic cell_move;
+  logic free_offer;
+  logic free_taken;
   logic phase_done;
   logic [1:0] count_ports;
   desc_eth_egress_t desc;
@@ -123,12 +127,33 @@ module kgw_host_port_sender
     desc: (cell_index == '0) ? desc_t'(desc) : '0
   };
 
-  assign free_valid = head_valid && dropped && (phase == PHASE_CELLS_A || phase == PHASE_CELLS_B)
+  assign free_offer = head_valid && dropped && (phase == PHASE_CELLS_A || phase == PHASE_CELLS_B)
                       && cell_index != cells_total && queue_valid[cells_port];
-  assign free_handle = queue_head[cells_port];
+
+  // Queue frees in flops before the buffer manager
+  // The buffer manager arbitrates its clients in the clock of the request, so a free formed here
+  // from the record and cell queues made a path through its arbiter into the other clients.
+  kgw_fifo #(
+    .WIDTH(CELL_W),
+    .DEPTH(FREE_QUEUE_DEPTH),
+    .REGISTERED_HEAD(1'b1)
+  ) u_free_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(free_offer),
+    .in_ready(free_taken),
+    .in_data(queue_head[cells_port]),
+    .out_valid(free_valid),
+    .out_ready(free_ready),
+    .out_data(free_handle),
+    // Fill level not used
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   assign cell_move = (fabric.valid[VC_BEST_EFFORT] && fabric.ready[VC_BEST_EFFORT])
-                     || (free_valid && free_ready);
+                     || (free_offer && free_taken);
 
   always_comb begin
     queue_pop = '0;
