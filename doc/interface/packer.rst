@@ -453,7 +453,10 @@ clock in which the fabric accepts the tail flit of a copy, for full containers
 of 123 records of 12 bytes. It was measured by the ``build_time`` test of the
 packer unit testbench (``make test``), with a buffer manager answering
 allocations after six clocks and reads after three, and with no stall at the
-fabric, the buffer manager or FRER.
+fabric, the buffer manager or FRER. Every allocation, cell write, cell read and
+free waits one clock in a two-entry queue of flops before it reaches the buffer
+manager, and a copy is handed to the sender only once its cell writes have
+left that queue. The figures include both.
 
 .. list-table::
    :header-rows: 1
@@ -462,14 +465,14 @@ fabric, the buffer manager or FRER.
      - Clocks
      - Time
    * - One full container, one copy
-     - 456
+     - 458
      - 1.37 us
    * - One full container, second copy
-     - 504
-     - 1.51 us
+     - 507
+     - 1.52 us
    * - Two full containers firing together (one per port), last copy
-     - 867
-     - 2.60 us
+     - 873
+     - 2.62 us
 
 A container is built about 380 clocks after its slot fires plus the selection
 and header overhead, and each copy then takes one clock per cell (up to 48) to

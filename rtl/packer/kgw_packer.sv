@@ -19,6 +19,13 @@ module kgw_packer
   kgw_frer_gen_if.requester frer
 );
 
+  localparam int unsigned BUFFER_QUEUE_DEPTH = 2;
+
+  typedef struct packed {
+    cell_t                handle;
+    logic [CELL_BITS-1:0] data;
+  } cell_write_t;
+
   logic queue_sweep_done;
   logic select_sweep_done;
   logic regs_sweep_done;
@@ -105,6 +112,22 @@ module kgw_packer
   logic             container_stat_valid;
   logic             container_stat_ready;
   stat_event_t      container_stat;
+
+  // Buffer requests ahead of their queues
+  logic             alloc_offer;
+  logic             alloc_taken;
+  account_t         alloc_account;
+  logic             write_offer;
+  logic             write_taken;
+  cell_write_t      write_in;
+  cell_write_t      write_head;
+  logic [$clog2(BUFFER_QUEUE_DEPTH+1)-1:0] writes_queued;
+  logic             read_offer;
+  logic             read_taken;
+  cell_t            read_handle;
+  logic             free_offer;
+  logic             free_taken;
+  cell_t            free_handle;
 
   assign init_done = queue_sweep_done && select_sweep_done && regs_sweep_done;
 
@@ -259,25 +282,26 @@ module kgw_packer
     .selected_bytes(selected_bytes),
     .build_done(build_done),
     .busy(build_busy),
+    .writes_queued(writes_queued != '0),
     .source_mac(source_mac),
     .frer_req_valid(frer.req_valid),
     .frer_req_ready(frer.req_ready),
     .frer_req_stream(frer.req_stream),
     .frer_resp_valid(frer.resp_valid),
     .frer_resp_sequence(frer.resp_sequence),
-    .alloc_valid(buffer.alloc_valid),
-    .alloc_ready(buffer.alloc_ready),
-    .alloc_account(buffer.alloc_account),
+    .alloc_valid(alloc_offer),
+    .alloc_ready(alloc_taken),
+    .alloc_account(alloc_account),
     .alloc_resp_valid(buffer.alloc_resp_valid),
     .alloc_resp_ok(buffer.alloc_resp_ok),
     .alloc_resp_handle(buffer.alloc_resp_handle),
-    .write_valid(buffer.write_valid),
-    .write_ready(buffer.write_ready),
-    .write_handle(buffer.write_handle),
-    .write_data(buffer.write_data),
-    .read_valid(buffer.read_valid),
-    .read_ready(buffer.read_ready),
-    .read_handle(buffer.read_handle),
+    .write_valid(write_offer),
+    .write_ready(write_taken),
+    .write_handle(write_in.handle),
+    .write_data(write_in.data),
+    .read_valid(read_offer),
+    .read_ready(read_taken),
+    .read_handle(read_handle),
     .read_resp_valid(buffer.read_resp_valid),
     .read_resp_data(buffer.read_resp_data),
     .free_valid(copied_valid),
@@ -291,6 +315,86 @@ module kgw_packer
     .stat_valid(container_stat_valid),
     .stat_ready(container_stat_ready),
     .stat_event(container_stat)
+  );
+
+  // Queue buffer requests in flops before the buffer manager
+  // The buffer manager arbitrates its clients in the clock of the request, so a request formed
+  // from the builder's state made a path through its arbiters into the other clients.
+  kgw_fifo #(
+    .WIDTH($bits(account_t)),
+    .DEPTH(BUFFER_QUEUE_DEPTH),
+    .REGISTERED_HEAD(1'b1)
+  ) u_alloc_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(alloc_offer),
+    .in_ready(alloc_taken),
+    .in_data(alloc_account),
+    .out_valid(buffer.alloc_valid),
+    .out_ready(buffer.alloc_ready),
+    .out_data(buffer.alloc_account),
+    // Fill level not used
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The builder hands a copy to the sender only once this queue is empty
+  kgw_fifo #(
+    .WIDTH($bits(cell_write_t)),
+    .DEPTH(BUFFER_QUEUE_DEPTH),
+    .REGISTERED_HEAD(1'b1)
+  ) u_write_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(write_offer),
+    .in_ready(write_taken),
+    .in_data(write_in),
+    .out_valid(buffer.write_valid),
+    .out_ready(buffer.write_ready),
+    .out_data(write_head),
+    .count(writes_queued)
+  );
+
+  assign buffer.write_handle = write_head.handle;
+  assign buffer.write_data = write_head.data;
+
+  kgw_fifo #(
+    .WIDTH(CELL_W),
+    .DEPTH(BUFFER_QUEUE_DEPTH),
+    .REGISTERED_HEAD(1'b1)
+  ) u_read_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(read_offer),
+    .in_ready(read_taken),
+    .in_data(read_handle),
+    .out_valid(buffer.read_valid),
+    .out_ready(buffer.read_ready),
+    .out_data(buffer.read_handle),
+    // Fill level not used
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  kgw_fifo #(
+    .WIDTH(CELL_W),
+    .DEPTH(BUFFER_QUEUE_DEPTH),
+    .REGISTERED_HEAD(1'b1)
+  ) u_free_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(free_offer),
+    .in_ready(free_taken),
+    .in_data(free_handle),
+    .out_valid(buffer.free_valid),
+    .out_ready(buffer.free_ready),
+    .out_data(buffer.free_handle),
+    // Fill level not used
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Leave the buffer link port idle, the packer keeps its own record lists
@@ -335,9 +439,9 @@ module kgw_packer
     .container_stat_valid(container_stat_valid),
     .container_stat_ready(container_stat_ready),
     .container_stat(container_stat),
-    .free_valid(buffer.free_valid),
-    .free_ready(buffer.free_ready),
-    .free_handle(buffer.free_handle),
+    .free_valid(free_offer),
+    .free_ready(free_taken),
+    .free_handle(free_handle),
     .stat_valid(stat.valid),
     .stat_ready(stat.ready),
     .stat_event(stat.event_data)

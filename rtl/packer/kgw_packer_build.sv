@@ -18,6 +18,7 @@ module kgw_packer_build
   input  logic [RECORD_BYTES_W-1:0] selected_bytes,
   output logic                      build_done,
   output logic                      busy,
+  input  logic                      writes_queued,
 
   input  logic [47:0]               source_mac [NUM_PORTS],
 
@@ -437,7 +438,7 @@ module kgw_packer_build
         end
 
         ST_PACKETS: begin
-          if (!active[packet_copy] || packet_ready) begin
+          if (!writes_queued && (!active[packet_copy] || packet_ready)) begin
             packet_copy <= 1'b1;
             if (packet_copy) begin
               stats_pending <= {failed[1], failed[0], final_count == '0, 1'b1};
@@ -479,8 +480,10 @@ module kgw_packer_build
   assign build_done = (state == ST_DONE);
 
   // Hand finished copies to the sender
+  // A copy waits until every write has left the buffer queue, so that the egress can neither read
+  // nor free a cell before its write reaches the buffer manager.
   assign frame_length = FRAME_LEN_W'({word_index, 2'b00});
-  assign packet_valid = (state == ST_PACKETS) && active[packet_copy];
+  assign packet_valid = (state == ST_PACKETS) && active[packet_copy] && !writes_queued;
 
   always_comb begin
     packet_data.port = packet_copy;

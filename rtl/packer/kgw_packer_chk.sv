@@ -62,6 +62,7 @@ module kgw_packer_chk
 
   // Cell writer steps around its unreset data registers
   input stream_state_e  build_state,
+  input logic           writer_valid,
   input logic           container_start,
   input logic           emit,
   input logic           cell_end,
@@ -236,9 +237,9 @@ module kgw_packer_chk
   // A full cell takes words 0 to 6 from cell_words and word 7 from the emit itself, and a flush
   // takes the words below cell_word.
   assign staging_load = (emit && cell_end) || (build_state == ST_FLUSH && !staging_busy);
-  assign staging_read = write_valid && build_state != ST_CELL0;
+  assign staging_read = writer_valid && build_state != ST_CELL0;
   assign cell0_write = alloc_resp_valid && alloc_resp_ok && !have_cell0[response_copy];
-  assign cell0_read = write_valid && build_state == ST_CELL0;
+  assign cell0_read = writer_valid && build_state == ST_CELL0;
 
   always_comb begin
     words_read = '0;
@@ -348,6 +349,7 @@ bind kgw_packer kgw_packer_chk u_packer_chk (
   .list_push(u_send.list_push),
   .list_room({u_send.g_list[1].u_list.in_ready, u_send.g_list[0].u_list.in_ready}),
   .build_state(u_build.state),
+  .writer_valid(u_build.write_valid),
   .container_start(u_build.container_start),
   .emit(u_build.emit),
   .cell_end(u_build.cell_end),
