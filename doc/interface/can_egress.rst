@@ -7,9 +7,9 @@ unpacker arrive on the scheduled virtual channel with a launch time. Local
 forwards from CAN ingress arrive on the best-effort virtual channel with
 ``local_forward`` set. Each channel keeps a queue of 32 entries sorted by ID
 in flops and offers its controller the first eligible entry in ID order.
-Frames that do not fit in the queue wait in the channel's backlog, which is
-kept in the frames' own buffer cells and chained through the link RAM of the
-buffer manager.
+Frames that do not fit in the queue wait in the channel's backlog, which
+keeps each frame's descriptor in a slot of its own and the frames of each key
+in arrival order.
 
 Ports
 -----
@@ -104,105 +104,87 @@ An arriving frame joins the channel's backlog instead of the queue when the
 queue holds 32 entries or the backlog holds any frame. Otherwise it enters
 the queue.
 
-The backlog is a set of up to eight lists per channel, one per launch time,
-ordered by launch time. A frame in a list keeps its cells, and its first
-cell's link points to its second cell, its second to its third, and its last
-cell's link to the first cell of the next frame of the list. A frame joins a
-list as follows, where *L* is its launch time after the hash rule below:
+The backlog keeps the frames of each key in a chain in the order in which
+they joined, the first frame of a chain being the oldest. A frame that joins
+takes the later of its own launch time and that of the last frame of its key
+that the channel holds, in the queue or in the backlog, and goes to the end of
+its key's chain. Launch times therefore never fall along a chain, and frames
+of one key leave the channel in arrival order whatever their launch times.
+Frames of different keys never change each other's launch times.
 
-#. If *L* has been reached and some list's launch time has been reached, the
-   frame goes to the tail of the list with the latest launch time that has
-   been reached, and takes that list's launch time.
-#. Otherwise, if a list has launch time *L*, the frame goes to its tail.
-#. Otherwise, if fewer than eight lists are in use, a new list with launch
-   time *L* is opened.
-#. Otherwise the frame finds no list.
-
-A frame that finds no list, or finds the backlog already holding
-``BACKLOG_LIMIT`` frames, enters the queue instead if the queue holds fewer
-than 32 entries and the hash rule below did not apply to it. Otherwise it is
-dropped, counted with ``DROP_TX_QUEUE_FULL``, and its cells are freed. A late
-frame that is dropped is counted late as well.
-
-Each channel keeps a filter of 16 entries indexed by a hash of the key::
-
-   hash = key[3:0] ^ key[7:4] ^ key[11:8] ^ key[15:12] ^ key[19:16]
-          ^ key[23:20] ^ key[27:24] ^ {2'b00, key[29:28]}
-
-An entry counts the frames of its hash in the backlog. Since the count was
-last zero, it also keeps the key of the first frame that joined, a mark that
-is set when a frame with another key joins, and the latest time *L* of a
-joining frame. A frame that joins the backlog while the entry of its
-hash has a count above zero, and either the mark is set or the kept key is
-its own, takes the later of its launch time (after the queue rule above) and
-the entry's launch time. An entry given back counts like a joining frame,
-and a frame that leaves the backlog lowers the count. Frames with one key
-therefore never pass each other between queue and backlog. A frame is
-delayed by a frame of another key only when their hashes are equal and the
-mark is set, which happens more often the more keys the backlog holds.
+A frame that would join while the backlog holds ``BACKLOG_LIMIT`` frames or
+more enters the queue instead if the queue holds fewer than 32 entries and no
+frame of its key is in the backlog. Otherwise it is dropped, counted with
+``DROP_TX_QUEUE_FULL``, and its cells are freed. A late frame that is dropped
+is counted late as well. No frame is dropped for any other reason while the
+backlog is below its limit, whatever the number of keys and launch times it
+holds.
 
 Refill and exchange
 -------------------
 
-The backlog gives up its frames from the list with the earliest launch time,
-from the head of that list. The unit reads the head frame's first cell and
-its links ahead of need, so the frame is ready to enter the queue. Whenever
-the queue holds fewer than 32 entries and the backlog holds a frame, the
-ready head frame enters the queue by the queue rules, with the list's launch
-time as its own, and leaves the backlog. The offer in the clock after a
+The backlog gives up its frames from the first frames of the chains, the one
+with the earliest launch time first. Whenever the queue holds fewer than 32
+entries and the backlog holds a frame, that frame enters the queue by the
+queue rules and leaves the backlog. The order among first frames with equal
+launch times and different keys is free. The offer in the clock after a
 "done" status is chosen among the entries already queued. The backlog frame
-that refills the freed entry competes from the following offer.
+that refills the freed entry competes from a later offer.
 
-A frame not yet due must not hold a queue entry that a due frame needs. When
-the queue holds 32 entries and the earliest list's launch time is at most
-4,096 ns ahead of the count of the previous clock, one entry is given back to
-the backlog if the channel has fewer than eight lists in use and fewer than
-255 backlog frames, and an entry qualifies. A qualifying entry:
+A frame not yet due must not hold a queue entry that an earlier frame in the
+backlog needs. When the queue holds 32 entries and the earliest first frame of
+the backlog has a launch time strictly before that of a qualifying entry, the
+qualifying entry with the highest key is given back to the backlog and the
+backlog frame enters the queue in its place. A qualifying entry:
 
 * is not due,
-* has a launch time strictly after that of the earliest list,
+* has a launch time strictly after that of the backlog frame,
 * is the last queued entry with its key, and
 * is not offered to or held by the controller.
 
-Of the qualifying entries, the one with the highest key is given back. It
-goes to the head of the list with its launch time, or opens a new list, and
-it counts for the filter of its hash like a joining frame. The head of the
-earliest list then enters the queue in its place. An entry that is due, or
-sits in the controller, is never given back, and an exchange never takes
-back the frame it just placed.
+The exchange takes place as soon as these hold, however far ahead the launch
+times lie. The entry given back becomes the first frame of its key's chain,
+ahead of the frames of its key that joined after it, and keeps its launch
+time. From the clock in which it is chosen it is no longer offered. An entry
+that is due, or sits in the controller, is never given back, and an exchange
+never takes back the frame it just placed.
 
 An exchange changes the backlog count in neither of its two steps, because
-it moves frames that the channel already holds and the frames of queue and
-backlog together do not grow. The entry given back takes over the count of
-the head frame from the clock it is placed in its list, and the head frame
-is no longer counted when it enters the queue. The count therefore stays at
-or below ``BACKLOG_LIMIT`` in every clock of an exchange. Between the two
-steps the lists hold one frame more than the count, and the channel takes no
-operation other than the removal of an entry whose "done" status was taken.
+it moves frames that the channel already holds. The entry given back takes
+over the count of the backlog frame, and the backlog frame is no longer
+counted when it enters the queue. The count therefore stays at or below
+``BACKLOG_LIMIT`` in every clock of an exchange.
 
 ID order holds among the 32 queued entries only. When more than 32 frames of
 one channel are due at once, the queue offers its lowest key each time the
 controller is free, and backlog frames enter the queue as entries free, in
-launch-time order and, within one launch time, in the order in which they
-joined their list. An entry given back joins its list ahead of the frames
-already in it.
+launch-time order.
+
+A refill takes 15 clocks from the clock in which a queue entry frees to the
+clock in which the backlog frame is queued and, if due, eligible, and an
+exchange 30 clocks from the clock in which its condition first holds. Frames
+leave the backlog in a row at one every 15 clocks, or 30 with an exchange
+each. Because the queue always holds the earliest frames of the channel, a
+due frame waits in the backlog only while 32 due entries are queued, that is
+while the controller is busy, and for the refill after a "done" that leaves
+fewer than 32.
 
 Intake
 ------
 
-Each channel serves one operation at a time in a pipeline of four clocks:
-an arriving frame, a refill, an exchange, or the removal of an entry whose
-"done" status was taken. Removal goes first, then the exchange, then the
-refill, then an arriving frame, so a channel takes a new frame at most once
-every four clocks. One shared intake stage takes complete frames from the
+Each channel serves one operation at a time: an arriving frame, a refill, an
+exchange, or the removal of an entry whose "done" status was taken. Removal
+goes first, then the exchange, then the refill, then an arriving frame. A
+frame that enters the queue takes four clocks, so a channel takes a new frame
+at most once every four clocks, and a frame that joins the backlog takes 15. One shared intake stage takes complete frames from the
 two virtual channels in the order in which their tail flits were accepted
 (the scheduled one first when both came in one clock), and hands each frame
 to its channel's pipeline. Arrival order in this chapter is that order. The
 intake stage waits while that channel is busy, so one busy channel can delay
 frames for the others by a few clocks. On an idle channel whose backlog is
 empty, a frame is in the queue, and eligible if due, seven clocks after its
-tail flit is accepted. A frame that finds no list and takes a queue entry
-instead needs one clock more.
+tail flit is accepted. A frame that finds the backlog at its limit and takes
+a queue entry instead needs one clock more.
 
 A frame for channel 6 or 7 is dropped with ``DROP_MALFORMED``, counted at
 that index, and its cells are freed.
@@ -314,8 +296,8 @@ answered in the clock after it is accepted.
      - 0
      - Bits 5:0 queued entries, bits 9:8 handover state (0 idle, 1 header
        offered, 2 payload, 3 waiting for status), bit 11 abort request,
-       bits 15:12 next tag, bits 23:16 backlog frames, bits 27:24 lists in
-       use
+       bits 15:12 next tag, bits 23:16 backlog frames, bits 31:24 keys
+       with frames in the backlog, saturating at 255
 
 A write to ``CONTROL`` or ``BACKLOG_LIMIT`` takes effect in the clock after
 the unit accepts it, which is the clock of its ``resp_valid`` and one clock
@@ -337,7 +319,7 @@ at three cells a frame.
 Reset
 -----
 
-A reset clears every queue, list, filter count, tag counter and register.
+A reset clears every queue, backlog, key count, tag counter and register.
 Cells held at the reset are not freed by the unit, because the buffer
 manager's init sweep returns every cell to the free list. After the sweep,
 in the first clock that ``operational`` is high, the unit accepts a flit and
@@ -366,7 +348,7 @@ Statistics
    * - ``STAT_LATE``
      - Frame arrived at or after its launch time
    * - ``DROP_TX_QUEUE_FULL``
-     - Frame over ``BACKLOG_LIMIT``, or no list for its launch time
+     - Frame that would join a backlog at ``BACKLOG_LIMIT`` (Backlog)
    * - ``DROP_MALFORMED``
      - Frame for channel 6 or 7 (index 6 or 7)
 
@@ -378,26 +360,16 @@ Limits
 ------
 
 * A packet with more than three flits keeps only its first three cells.
-* A channel's backlog holds frames of at most eight launch times. A due frame
-  that joins shares the latest list already reached, so the limit applies to
-  launch times still ahead, and a frame of a ninth launch time is dropped
-  when the queue is full or the hash rule applied to it.
-* An exchange needs fewer than eight lists in use. With eight lists in use
-  and a full queue, a due backlog frame waits until an entry frees.
-* An exchange also needs fewer than 255 backlog frames, because until its
-  refill is applied the lists hold one frame more than the count, and a
-  filter entry counts to at most 255. With ``BACKLOG_LIMIT`` at 255, a full
-  backlog and a full queue, a due backlog frame waits until an entry frees.
-* With many keys in the backlog most filter entries carry the mark, so a
-  frame that arrives for an earlier launch than a large waiting container
-  is often delayed to that container's launch time.
-* Backlog lists and filter entries keep no due state, and their launch times
-  are compared only as wrap-safe differences. A list counts as reached only
-  while the count is less than 2\ :sup:`31` ns past its launch, and a frame
-  that joins 2\ :sup:`31` ns or more after the launch of a list still held
-  can be placed ahead of that list. Frames held in the backlog for longer
-  than about 2.1 s, by a disabled channel or a bus that is held, can
-  therefore leave out of launch order.
+* A frame that joins the backlog behind a full queue less than about 45
+  clocks before its launch time can be offered after its launch by up to the
+  time of its join and exchange (15 and 30 clocks).
+* After a "done" that leaves the queue with fewer than 32 entries while due
+  frames wait in the backlog, the next of them is eligible 15 clocks later,
+  so a controller that answers within fewer clocks waits for it.
+* Backlog frames keep no due state, and their launch times are compared
+  only as wrap-safe differences. Frames held in the backlog for longer than
+  about 2.1 s, by a disabled channel or a bus that is held, can therefore
+  leave out of launch order.
 
 Verification
 ------------
@@ -407,8 +379,8 @@ own bitmap of the cells that the unit holds, from the flits it accepts to the
 frees, and reports a cell that arrives twice, a free, read or link access of a
 cell that the unit does not hold, and a request that changes before it is
 taken. It checks that each queue stays sorted by key with non-decreasing
-launch times among equal keys, that each channel's lists are packed, counted
-and sorted by launch time, that no header beat is offered while a frame sits
+launch times among equal keys, that each channel's backlog chains hold non-decreasing
+launch times and match the backlog count, that no header beat is offered while a frame sits
 in the controller, and that each accepted header beat carries the next tag.
 It also checks that the backlog count exceeds ``BACKLOG_LIMIT`` only after
 the limit was lowered below it, and never rises while it does.
