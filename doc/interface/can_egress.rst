@@ -113,9 +113,8 @@ of one key leave the channel in arrival order whatever their launch times.
 Frames of different keys never change each other's launch times.
 
 A frame that would join while the backlog holds ``BACKLOG_LIMIT`` frames or
-more enters the queue instead if the queue holds fewer than 32 entries and no
-frame of its key is in the backlog. Otherwise it is dropped, counted with
-``DROP_TX_QUEUE_FULL``, and its cells are freed. A late frame that is dropped
+more is dropped, counted with ``DROP_TX_QUEUE_FULL``, and its cells are
+freed. A late frame that is dropped
 is counted late as well. No frame is dropped for any other reason while the
 backlog is below its limit, whatever the number of keys and launch times it
 holds.
@@ -134,10 +133,11 @@ that refills the freed entry competes from a later offer.
 A frame not yet due must not hold a queue entry that an earlier frame in the
 backlog needs. When the queue holds 32 entries and the earliest first frame of
 the backlog has a launch time strictly before that of a qualifying entry, the
-qualifying entry with the highest key is given back to the backlog and the
+qualifying entry with the latest launch time is given back to the backlog
+(of several with that launch time, the one with the highest key) and the
 backlog frame enters the queue in its place. A qualifying entry:
 
-* is not due,
+* is not due, and its launch time is more than 256 ns after the count,
 * has a launch time strictly after that of the backlog frame,
 * is the last queued entry with its key, and
 * is not offered to or held by the controller.
@@ -160,14 +160,17 @@ one channel are due at once, the queue offers its lowest key each time the
 controller is free, and backlog frames enter the queue as entries free, in
 launch-time order.
 
-A refill takes 15 clocks from the clock in which a queue entry frees to the
-clock in which the backlog frame is queued and, if due, eligible, and an
-exchange 30 clocks from the clock in which its condition first holds. Frames
-leave the backlog in a row at one every 15 clocks, or 30 with an exchange
-each. Because the queue always holds the earliest frames of the channel, a
-due frame waits in the backlog only while 32 due entries are queued, that is
-while the controller is busy, and for the refill after a "done" that leaves
-fewer than 32.
+The first frame of the backlog is read ahead, so a refill queues it, and
+makes it eligible if due, at most 6 clocks after the clock in which a queue
+entry frees. The next first frame is then ready at most 16 clocks after the
+entry freed, so frames leave the backlog in a row at one every 16 clocks. An
+exchange queues the backlog frame at most 40 clocks after the clock in which
+its condition first holds, and a frame that joins the backlog takes at most
+15 clocks, both counted from the end of an operation already under way (at
+most 40 clocks). Because the queue holds the earliest frames of the channel
+once these operations are done, a due frame waits in the backlog only while
+32 due entries are queued, that is while the controller is busy, and for the
+refills after "done" statuses that leave fewer than 32.
 
 Intake
 ------
@@ -176,15 +179,14 @@ Each channel serves one operation at a time: an arriving frame, a refill, an
 exchange, or the removal of an entry whose "done" status was taken. Removal
 goes first, then the exchange, then the refill, then an arriving frame. A
 frame that enters the queue takes four clocks, so a channel takes a new frame
-at most once every four clocks, and a frame that joins the backlog takes 15. One shared intake stage takes complete frames from the
-two virtual channels in the order in which their tail flits were accepted
-(the scheduled one first when both came in one clock), and hands each frame
-to its channel's pipeline. Arrival order in this chapter is that order. The
-intake stage waits while that channel is busy, so one busy channel can delay
-frames for the others by a few clocks. On an idle channel whose backlog is
-empty, a frame is in the queue, and eligible if due, seven clocks after its
-tail flit is accepted. A frame that finds the backlog at its limit and takes
-a queue entry instead needs one clock more.
+at most once every four clocks, and a frame that joins the backlog takes 15.
+One shared intake stage takes complete frames from the two virtual channels in
+the order in which their tail flits were accepted (the scheduled one first
+when both came in one clock), and hands each frame to its channel's pipeline.
+Arrival order in this chapter is that order. The intake stage waits while that
+channel is busy, so one busy channel can delay frames for the others (Limits).
+On an idle channel whose backlog is empty, a frame is in the queue, and
+eligible if due, seven clocks after its tail flit is accepted.
 
 A frame for channel 6 or 7 is dropped with ``DROP_MALFORMED``, counted at
 that index, and its cells are freed.
@@ -297,7 +299,7 @@ answered in the clock after it is accepted.
      - Bits 5:0 queued entries, bits 9:8 handover state (0 idle, 1 header
        offered, 2 payload, 3 waiting for status), bit 11 abort request,
        bits 15:12 next tag, bits 23:16 backlog frames, bits 31:24 keys
-       with frames in the backlog, saturating at 255
+       with frames in the backlog (256 shows as 255 during an exchange)
 
 A write to ``CONTROL`` or ``BACKLOG_LIMIT`` takes effect in the clock after
 the unit accepts it, which is the clock of its ``resp_valid`` and one clock
@@ -360,12 +362,21 @@ Limits
 ------
 
 * A packet with more than three flits keeps only its first three cells.
-* A frame that joins the backlog behind a full queue less than about 45
-  clocks before its launch time can be offered after its launch by up to the
-  time of its join and exchange (15 and 30 clocks).
-* After a "done" that leaves the queue with fewer than 32 entries while due
-  frames wait in the backlog, the next of them is eligible 15 clocks later,
-  so a controller that answers within fewer clocks waits for it.
+* A frame that joins the backlog behind a full queue less than 95 clocks
+  (285 ns) before its launch time, the longest wait for an operation under
+  way, its join and its exchange, can be offered after its launch. A burst of
+  such frames needs up to 55 clocks of lead for each.
+* Frames leave the backlog at one every 16 clocks at most. When more than 32
+  frames of a channel are due and the controller answers each frame faster
+  than that, the queue runs out of due entries, and after a "done" the idle
+  controller waits up to 16 clocks for the next backlog frame.
+* The intake stage waits while a channel is busy, so a channel whose frames
+  join the backlog or are exchanged delays the frames of the other channels
+  by up to 15 clocks for each join and 40 for each exchange (a container of
+  123 records for one channel with a full queue delays them by about 1,400
+  clocks, 4.2 us).
+* Among backlog frames with equal launch times, the order of different keys
+  is not the key order, and ID order holds among the 32 queued entries only.
 * Backlog frames keep no due state, and their launch times are compared
   only as wrap-safe differences. Frames held in the backlog for longer than
   about 2.1 s, by a disabled channel or a bus that is held, can therefore
