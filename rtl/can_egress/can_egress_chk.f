@@ -1,1 +1,2 @@
 rtl/can_egress/kgw_can_egress_chk.sv
+rtl/can_egress/kgw_can_egress_free_chk.sv

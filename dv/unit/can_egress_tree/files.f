@@ -1,0 +1,8 @@
+-f rtl/kgw_common.f
+rtl/pkg/kgw_pkg.sv
+-f rtl/kgw_macros_sim.f
+rtl/can_egress/kgw_can_egress_pkg.sv
+rtl/can_egress/kgw_can_egress_free.sv
+rtl/can_egress/kgw_can_egress_free_chk.sv
++incdir+dv/unit/common
+dv/unit/can_egress_tree/tb_can_egress_tree.sv
