@@ -269,6 +269,307 @@ module tb;
              free_releases);
   endtask
 
+  // Key table
+
+  logic keys_lookup_valid;
+  logic [KEY_W-1:0] keys_lookup_key;
+  logic keys_result_valid;
+  logic keys_result_hit;
+  logic [INDEX_W-1:0] keys_result_index;
+  logic keys_insert_valid;
+  logic [KEY_W-1:0] keys_insert_key;
+  logic keys_insert_ready;
+  logic [INDEX_W-1:0] keys_insert_index;
+  logic keys_remove_valid;
+  logic [INDEX_W-1:0] keys_remove_index;
+  logic [COUNT_W-1:0] keys_count;
+
+  kgw_can_egress_keys #(
+      .KEYS(ENTRIES)
+  ) u_keys (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_valid(keys_lookup_valid),
+      .lookup_key(keys_lookup_key),
+      .result_valid(keys_result_valid),
+      .result_hit(keys_result_hit),
+      .result_index(keys_result_index),
+      .insert_valid(keys_insert_valid),
+      .insert_key(keys_insert_key),
+      .insert_ready(keys_insert_ready),
+      .insert_index(keys_insert_index),
+      .remove_valid(keys_remove_valid),
+      .remove_index(keys_remove_index),
+      .key_count(keys_count)
+  );
+
+  // Key table model, with the answers still in the two-clock pipeline
+  typedef struct {
+    bit valid;
+    bit hit;
+    int index;
+    logic [KEY_W-1:0] key;
+  } keys_answer_t;
+
+  bit keys_valid[ENTRIES];
+  logic [KEY_W-1:0] keys_key[ENTRIES];
+  keys_answer_t keys_pipe[2];
+  logic [KEY_W-1:0] keys_pool[$];
+  logic [KEY_W-1:0] keys_last_inserted;
+  logic [KEY_W-1:0] keys_last_removed;
+  bit keys_inserted_before;
+  bit keys_removed_before;
+  int keys_lookups;
+  int keys_hits;
+  int keys_after_insert;
+  int keys_after_remove;
+  int keys_inserts;
+  int keys_removes;
+  int keys_full_clocks;
+
+  function automatic int keys_count_model();
+    int count;
+    count = 0;
+    foreach (keys_valid[index]) begin
+      count += int'(keys_valid[index]);
+    end
+    return count;
+  endfunction
+
+  function automatic int keys_find(input logic [KEY_W-1:0] key);
+    foreach (keys_valid[index]) begin
+      if (keys_valid[index] && keys_key[index] == key) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic keys_reset_model();
+    foreach (keys_valid[index]) begin
+      keys_valid[index] = 1'b0;
+    end
+    keys_pipe[0].valid = 1'b0;
+    keys_pipe[1].valid = 1'b0;
+    keys_inserted_before = 1'b0;
+    keys_removed_before = 1'b0;
+  endtask
+
+  // Make a pool of distinct keys, base and extended
+  task automatic keys_make_pool(input int size);
+    logic [KEY_W-1:0] key;
+    bit seen[logic [KEY_W-1:0]];
+    keys_pool.delete();
+    while (keys_pool.size() < size) begin
+      if ($urandom_range(3) == 0) begin
+        key = id_key(CAN_ID_W'($urandom), 1'b0);
+      end else begin
+        key = id_key(CAN_ID_W'($urandom), 1'b1);
+      end
+      if (!seen.exists(key)) begin
+        seen[key] = 1'b1;
+        keys_pool.push_back(key);
+      end
+    end
+  endtask
+
+  function automatic logic [KEY_W-1:0] keys_absent_key();
+    logic [KEY_W-1:0] key;
+    do begin
+      key = keys_pool[$urandom_range(keys_pool.size() - 1)];
+    end while (keys_find(key) >= 0);
+    return key;
+  endfunction
+
+  // Check this clock's outputs, drive the inputs and move the model on
+  task automatic keys_clock(input bit insert, input logic [KEY_W-1:0] insert_key, input bit remove,
+                            input int remove_index, input bit lookup,
+                            input logic [KEY_W-1:0] lookup_key);
+    keys_answer_t answer;
+    int inserted_index;
+
+    if (keys_result_valid != keys_pipe[1].valid) begin
+      fail($sformatf("keys: result_valid %0b, expected %0b", keys_result_valid, keys_pipe[1].valid));
+    end else if (keys_pipe[1].valid) begin
+      if (keys_result_hit != keys_pipe[1].hit
+          || (keys_pipe[1].hit && int'(keys_result_index) != keys_pipe[1].index)) begin
+        fail($sformatf("keys: lookup of %h answered hit %0b index %0d, expected hit %0b index %0d",
+                       keys_pipe[1].key, keys_result_hit, keys_result_index, keys_pipe[1].hit,
+                       keys_pipe[1].index));
+      end
+    end
+    if (int'(keys_count) != keys_count_model()) begin
+      fail($sformatf("keys: key_count %0d, model %0d", keys_count, keys_count_model()));
+    end
+    if (keys_count_model() == ENTRIES) begin
+      keys_full_clocks++;
+      if (keys_insert_ready) begin
+        fail("keys: insert_ready with every entry valid");
+      end
+    end
+
+    // Answer a lookup from the model before this clock's changes
+    answer.valid = lookup;
+    answer.key = lookup_key;
+    answer.index = keys_find(lookup_key);
+    answer.hit = answer.index >= 0;
+    if (lookup) begin
+      keys_lookups++;
+      keys_hits += int'(answer.hit);
+      keys_after_insert += int'(keys_inserted_before && lookup_key == keys_last_inserted);
+      keys_after_remove += int'(keys_removed_before && lookup_key == keys_last_removed);
+    end
+    keys_pipe[1] = keys_pipe[0];
+    keys_pipe[0] = answer;
+
+    keys_insert_valid = insert;
+    keys_insert_key = insert_key;
+    keys_remove_valid = remove;
+    keys_remove_index = INDEX_W'(remove_index);
+    keys_lookup_valid = lookup;
+    keys_lookup_key = lookup_key;
+    inserted_index = int'(keys_insert_index);
+
+    keys_removed_before = remove;
+    if (remove) begin
+      keys_last_removed = keys_key[remove_index];
+      keys_valid[remove_index] = 1'b0;
+      keys_removes++;
+    end
+    keys_inserted_before = insert;
+    if (insert) begin
+      keys_valid[inserted_index] = 1'b1;
+      keys_key[inserted_index] = insert_key;
+      keys_last_inserted = insert_key;
+      keys_inserts++;
+    end
+    step();
+  endtask
+
+  function automatic int keys_pick_valid();
+    int picked;
+    int seen;
+    seen = 0;
+    picked = -1;
+    foreach (keys_valid[index]) begin
+      if (keys_valid[index]) begin
+        seen++;
+        if ($urandom_range(seen - 1) == 0) begin
+          picked = index;
+        end
+      end
+    end
+    return picked;
+  endfunction
+
+  task automatic keys_idle();
+    keys_lookup_valid = 1'b0;
+    keys_lookup_key = '0;
+    keys_insert_valid = 1'b0;
+    keys_insert_key = '0;
+    keys_remove_valid = 1'b0;
+    keys_remove_index = '0;
+  endtask
+
+  // Choose a lookup key, often the key of the insert or remove of the clock before
+  function automatic logic [KEY_W-1:0] keys_lookup_choice();
+    int choice;
+    int index;
+    choice = $urandom_range(9);
+    if (choice < 3 && keys_inserted_before) begin
+      return keys_last_inserted;
+    end else if (choice < 5 && keys_removed_before) begin
+      return keys_last_removed;
+    end else if (choice < 8) begin
+      index = keys_pick_valid();
+      if (index >= 0) begin
+        return keys_key[index];
+      end
+    end
+    return keys_pool[$urandom_range(keys_pool.size() - 1)];
+  endfunction
+
+  // Random inserts, removes and lookups back to back in filling, draining and balanced phases
+  task automatic test_keys_random();
+    int insert_percent;
+    int remove_percent;
+    keys_reset_model();
+    keys_make_pool(600);
+    for (int clock = 0; clock < 30000; clock++) begin
+      bit insert;
+      bit remove;
+      int remove_index;
+      case ((clock / 2000) % 3)
+        0: begin
+          insert_percent = 95;
+          remove_percent = 15;
+        end
+        1: begin
+          insert_percent = 20;
+          remove_percent = 70;
+        end
+        default: begin
+          insert_percent = 60;
+          remove_percent = 30;
+        end
+      endcase
+      insert = keys_insert_ready && $urandom_range(99) < insert_percent;
+      remove_index = keys_pick_valid();
+      remove = remove_index >= 0 && $urandom_range(99) < remove_percent;
+      keys_clock(insert, insert ? keys_absent_key() : '0, remove, remove ? remove_index : 0,
+                 $urandom_range(9) < 8, keys_lookup_choice());
+    end
+    keys_idle();
+    repeat (3) keys_clock(1'b0, '0, 1'b0, 0, 1'b0, '0);
+    $display("keys_random: %0d lookups, %0d hits, %0d after an insert of the key, %0d after a remove",
+             keys_lookups, keys_hits, keys_after_insert, keys_after_remove);
+    $display("keys_random: %0d inserts, %0d removes, %0d clocks full", keys_inserts, keys_removes,
+             keys_full_clocks);
+    if (keys_full_clocks < 100 || keys_after_insert < 500 || keys_after_remove < 500) begin
+      fail("keys_random: too few full clocks or lookups after a change");
+    end
+  endtask
+
+  // Fill the table, look up every key, then empty it
+  task automatic test_keys_full();
+    int order[$];
+    keys_reset_model();
+    keys_make_pool(ENTRIES + 16);
+    for (int position = 0; position < ENTRIES; position++) begin
+      while (!keys_insert_ready) begin
+        keys_clock(1'b0, '0, 1'b0, 0, 1'b0, '0);
+      end
+      keys_clock(1'b1, keys_pool[position], 1'b0, 0, 1'b1, keys_pool[position]);
+      keys_clock(1'b0, '0, 1'b0, 0, 1'b1, keys_pool[position]);
+    end
+    for (int position = 0; position < ENTRIES + 16; position++) begin
+      keys_clock(1'b0, '0, 1'b0, 0, 1'b1, keys_pool[position]);
+    end
+    repeat (4) keys_clock(1'b0, '0, 1'b0, 0, 1'b0, '0);
+    if (keys_insert_ready || keys_count != COUNT_W'(ENTRIES)) begin
+      fail($sformatf("keys_full: insert_ready %0b and key_count %0d when full", keys_insert_ready,
+                     keys_count));
+    end
+
+    // Remove in random order, looking each key up in the clock of its remove and the one after
+    for (int index = 0; index < ENTRIES; index++) begin
+      order.push_back(index);
+    end
+    order.shuffle();
+    foreach (order[position]) begin
+      logic [KEY_W-1:0] key;
+      key = keys_key[order[position]];
+      keys_clock(1'b0, '0, 1'b1, order[position], 1'b1, key);
+      keys_clock(1'b0, '0, 1'b0, 0, 1'b1, key);
+    end
+    repeat (4) keys_clock(1'b0, '0, 1'b0, 0, 1'b0, '0);
+    if (keys_count != '0) begin
+      fail($sformatf("keys_full: key_count %0d when empty", keys_count));
+    end
+    $display("keys_full: %0d lookups, %0d hits, %0d inserts, %0d removes", keys_lookups, keys_hits,
+             keys_inserts, keys_removes);
+  endtask
+
   // Main
 
   initial begin
@@ -276,10 +577,18 @@ module tb;
     cycle = 0;
     rst_n = 1'b0;
     free_idle();
+    keys_idle();
     free_offers = 0;
     free_takes = 0;
     free_releases = 0;
     free_full_clocks = 0;
+    keys_lookups = 0;
+    keys_hits = 0;
+    keys_after_insert = 0;
+    keys_after_remove = 0;
+    keys_inserts = 0;
+    keys_removes = 0;
+    keys_full_clocks = 0;
 
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "";
@@ -296,10 +605,13 @@ module tb;
     case (test_name)
       "free_random": test_free_random();
       "free_full": test_free_full();
+      "keys_random": test_keys_random();
+      "keys_full": test_keys_full();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
     free_idle();
+    keys_idle();
     repeat (4) step();
     if (errors == 0) begin
       $display("TEST PASSED");
