@@ -570,6 +570,410 @@ module tb;
              keys_inserts, keys_removes);
   endtask
 
+  // Winner tree
+
+  localparam int LEAF_W = $clog2(ENTRIES);
+  localparam int WALK_CLOCKS = LEAF_W + 1;
+  localparam time_t HALF_RANGE = time_t'(1) << (TIME_W - 1);
+
+  logic tree_update_valid;
+  logic tree_update_ready;
+  logic [LEAF_W-1:0] tree_update_leaf;
+  logic tree_update_active;
+  time_t tree_update_value;
+  logic tree_root_valid;
+  logic [LEAF_W-1:0] tree_root_leaf;
+  time_t tree_root_value;
+  logic tree_root_take;
+
+  kgw_can_egress_tree #(
+      .LEAVES(ENTRIES)
+  ) u_tree (
+      .clk(clk),
+      .rst_n(rst_n),
+      .update_valid(tree_update_valid),
+      .update_ready(tree_update_ready),
+      .update_leaf(tree_update_leaf),
+      .update_active(tree_update_active),
+      .update_value(tree_update_value),
+      .root_valid(tree_root_valid),
+      .root_leaf(tree_root_leaf),
+      .root_value(tree_root_value),
+      .root_take(tree_root_take)
+  );
+
+  // Tree model
+  bit tree_active[ENTRIES];
+  time_t tree_value[ENTRIES];
+  bit tree_taken;
+  int tree_taken_leaf;
+  int tree_updates;
+  int tree_roots_checked;
+  int tree_ties_checked;
+  int tree_takes;
+  int tree_most_active;
+
+  task automatic tree_idle();
+    tree_update_valid = 1'b0;
+    tree_update_leaf = '0;
+    tree_update_active = 1'b0;
+    tree_update_value = '0;
+    tree_root_take = 1'b0;
+  endtask
+
+  task automatic tree_reset_model();
+    foreach (tree_active[leaf]) begin
+      tree_active[leaf] = 1'b0;
+      tree_value[leaf] = '0;
+    end
+    tree_taken = 1'b0;
+  endtask
+
+  // Fill the heap RAM with words that name a leaf inside each node's own subtree or any leaf
+  // The active bits of the leaves and the subtree test must keep such words from counting, as
+  // after a power-up, since the tree does not sweep its RAM.
+  task automatic tree_poison_ram();
+    for (int node = 1; node < 2 * ENTRIES; node++) begin
+      int depth;
+      int first;
+      logic [LEAF_W-1:0] leaf;
+      logic [63:0] word;
+      depth = $clog2(node + 1) - 1;
+      first = (node << (LEAF_W - depth)) - ENTRIES;
+      if ($urandom_range(1) == 0) begin
+        leaf = LEAF_W'(first + $urandom_range((1 << (LEAF_W - depth)) - 1));
+      end else begin
+        leaf = LEAF_W'($urandom);
+      end
+      word = 64'({time_t'($urandom), leaf});
+      case (node / 128)
+        0: u_tree.u_ram.g_macros.g_row[0].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
+        1: u_tree.u_ram.g_macros.g_row[1].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
+        2: u_tree.u_ram.g_macros.g_row[2].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
+        default: u_tree.u_ram.g_macros.g_row[3].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
+      endcase
+    end
+  endtask
+
+  function automatic int tree_expected_leaf();
+    int best;
+    best = -1;
+    foreach (tree_active[leaf]) begin
+      if (tree_active[leaf] && (best < 0 || !time_reached(tree_value[leaf], tree_value[best]))) begin
+        best = leaf;
+      end
+    end
+    return best;
+  endfunction
+
+  // Compare the settled root with the model
+  task automatic tree_check_root(input string where);
+    int expected;
+    int active;
+    expected = tree_expected_leaf();
+    active = 0;
+    foreach (tree_active[leaf]) begin
+      active += int'(tree_active[leaf]);
+    end
+    if (active > tree_most_active) begin
+      tree_most_active = active;
+    end
+    if (!tree_update_ready) begin
+      fail($sformatf("%s: tree not settled", where));
+    end else if (tree_root_valid != (expected >= 0 && !tree_taken)) begin
+      fail($sformatf("%s: root_valid %0b with %0d leaves active, taken %0b", where, tree_root_valid,
+                     active, tree_taken));
+    end else if (tree_root_valid) begin
+      if (int'(tree_root_leaf) != expected || tree_root_value != tree_value[expected]) begin
+        fail($sformatf("%s: root leaf %0d value %h, expected leaf %0d value %h", where, tree_root_leaf,
+                       tree_root_value, expected, tree_value[expected]));
+      end
+      tree_roots_checked++;
+      foreach (tree_active[leaf]) begin
+        if (tree_active[leaf] && leaf != expected && tree_value[leaf] == tree_value[expected]) begin
+          tree_ties_checked++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Present one update in this clock, wait for the walk and check the root in the clock it settles
+  task automatic tree_update(input int leaf, input bit active, input time_t value, input bit take);
+    int clocks;
+    if (!tree_update_ready) begin
+      fail("tree: update presented while not settled");
+    end
+    tree_update_valid = 1'b1;
+    tree_update_leaf = LEAF_W'(leaf);
+    tree_update_active = active;
+    tree_update_value = value;
+    tree_root_take = take;
+    if (take) begin
+      tree_taken = 1'b1;
+      tree_taken_leaf = int'(tree_root_leaf);
+      tree_takes++;
+    end
+    step();
+    tree_update_valid = 1'b0;
+    tree_root_take = 1'b0;
+    tree_active[leaf] = active;
+    tree_value[leaf] = value;
+    tree_updates++;
+    clocks = 1;
+    while (!tree_update_ready) begin
+      if (tree_root_valid) begin
+        fail("tree: root_valid during a walk");
+      end
+      step();
+      clocks++;
+    end
+    if (clocks != WALK_CLOCKS) begin
+      fail($sformatf("tree: walk took %0d clocks, expected %0d", clocks, WALK_CLOCKS));
+    end
+    if (tree_taken && leaf == tree_taken_leaf) begin
+      tree_taken = 1'b0;
+    end
+    tree_check_root($sformatf("tree: update %0d of leaf %0d", tree_updates, leaf));
+  endtask
+
+  function automatic int tree_pick(input bit active);
+    int picked;
+    int seen;
+    seen = 0;
+    picked = -1;
+    foreach (tree_active[leaf]) begin
+      if (tree_active[leaf] == active) begin
+        seen++;
+        if ($urandom_range(seen - 1) == 0) begin
+          picked = leaf;
+        end
+      end
+    end
+    return picked;
+  endfunction
+
+  // Draw a value in the window that starts at base, often one already held to make ties
+  function automatic time_t tree_draw(input time_t base, input time_t span);
+    int leaf;
+    if ($urandom_range(4) == 0) begin
+      leaf = tree_pick(1'b1);
+      if (leaf >= 0) begin
+        return tree_value[leaf];
+      end
+    end
+    return base + time_t'($urandom_range(int'(span - 1)));
+  endfunction
+
+  // Set, change and remove leaves at random
+  task automatic tree_random_updates(input int count, input time_t base, input time_t span,
+                                     input int target);
+    for (int update = 0; update < count; update++) begin
+      int active;
+      int leaf;
+      active = 0;
+      foreach (tree_active[index]) begin
+        active += int'(tree_active[index]);
+      end
+      if (active > 0 && $urandom_range(ENTRIES - 1) < active * 128 / target) begin
+        leaf = tree_pick(1'b1);
+        if ($urandom_range(1) == 0) begin
+          tree_update(leaf, 1'b0, time_t'($urandom), 1'b0);
+        end else begin
+          tree_update(leaf, 1'b1, tree_draw(base, span), 1'b0);
+        end
+      end else begin
+        leaf = active < ENTRIES ? tree_pick(1'b0) : tree_pick(1'b1);
+        tree_update(leaf, 1'b1, tree_draw(base, span), 1'b0);
+      end
+    end
+  endtask
+
+  // Remove every active leaf
+  task automatic tree_clear();
+    foreach (tree_active[leaf]) begin
+      if (tree_active[leaf]) begin
+        tree_update(leaf, 1'b0, time_t'($urandom), 1'b0);
+      end
+    end
+  endtask
+
+  task automatic tree_start();
+    tree_reset_model();
+    tree_poison_ram();
+    tree_check_root("tree: after reset");
+  endtask
+
+  task automatic tree_report(input string name);
+    $display("%s: %0d updates, %0d roots checked, %0d with a tie, %0d takes, at most %0d leaves active",
+             name, tree_updates, tree_roots_checked, tree_ties_checked, tree_takes, tree_most_active);
+  endtask
+
+  // Random updates over narrow and wide value ranges, small and large leaf counts
+  task automatic test_tree_random();
+    tree_start();
+    tree_random_updates(1500, time_t'($urandom), 32'd64, 24);
+    tree_clear();
+    tree_random_updates(1500, time_t'($urandom), 32'd1000000, 200);
+    tree_clear();
+    tree_random_updates(1500, time_t'($urandom), HALF_RANGE, 100);
+    tree_report("tree_random");
+    if (tree_ties_checked < 100 || tree_most_active < 200) begin
+      fail("tree_random: too few ties or active leaves");
+    end
+  endtask
+
+  // Every leaf active, values changed in place, then every leaf removed
+  task automatic test_tree_full();
+    int order[$];
+    time_t base;
+    tree_start();
+    base = time_t'($urandom);
+    for (int leaf = 0; leaf < ENTRIES; leaf++) begin
+      order.push_back(leaf);
+    end
+    order.shuffle();
+    foreach (order[position]) begin
+      tree_update(order[position], 1'b1, tree_draw(base, 32'd5000), 1'b0);
+    end
+    for (int update = 0; update < 1000; update++) begin
+      tree_update($urandom_range(ENTRIES - 1), 1'b1, tree_draw(base, 32'd5000), 1'b0);
+    end
+    order.shuffle();
+    foreach (order[position]) begin
+      tree_update(order[position], 1'b0, time_t'($urandom), 1'b0);
+    end
+    tree_report("tree_full");
+    if (tree_most_active != ENTRIES) begin
+      fail("tree_full: not every leaf was active");
+    end
+  endtask
+
+  // Move a window of half the time range across the wrap of the count
+  task automatic test_tree_wrap();
+    time_t base;
+    tree_start();
+    base = 32'hc000_0000 + time_t'($urandom_range(32'h0fff_ffff));
+    for (int round = 0; round < 24; round++) begin
+
+      // Refresh or remove the leaves that the next window leaves behind
+      foreach (tree_active[leaf]) begin
+        if (tree_active[leaf] && tree_value[leaf] - base < 32'h1000_0000) begin
+          if ($urandom_range(1) == 0) begin
+            tree_update(leaf, 1'b0, time_t'($urandom), 1'b0);
+          end else begin
+            tree_update(leaf, 1'b1, base + 32'h1000_0000 + time_t'($urandom_range(32'h6fff_ffff)),
+                        1'b0);
+          end
+        end
+      end
+      base += 32'h1000_0000;
+      tree_random_updates(150, base, HALF_RANGE, 120);
+    end
+    tree_report("tree_wrap");
+  endtask
+
+  // Take the root and update its leaf as a refill does, with a give-back between at times
+  task automatic test_tree_refill();
+    time_t base;
+    time_t launch;
+    int leaf;
+    int delay;
+    int clocks;
+    int other;
+    int latency[2];
+    tree_start();
+    base = time_t'($urandom);
+    latency[0] = -1;
+    latency[1] = -1;
+    for (int key = 0; key < 200; key++) begin
+      tree_update($urandom_range(ENTRIES - 1), 1'b1, base + time_t'($urandom_range(20000)), 1'b0);
+    end
+    for (int refill = 0; refill < 1500; refill++) begin
+      if (!tree_root_valid) begin
+        tree_random_updates(20, base, 32'd20000, 150);
+        continue;
+      end
+      leaf = int'(tree_root_leaf);
+      launch = tree_root_value + time_t'($urandom_range(3000));
+      delay = $urandom_range(3);
+
+      // Take with the update in the same clock, or wait a few clocks first
+      if (delay == 0) begin
+        tree_update(leaf, $urandom_range(4) != 0, launch, 1'b1);
+        clocks = WALK_CLOCKS;
+      end else begin
+        tree_root_take = 1'b1;
+        tree_taken = 1'b1;
+        tree_taken_leaf = leaf;
+        tree_takes++;
+        step();
+        tree_root_take = 1'b0;
+        clocks = 1;
+
+        // Give back to another key first at times, as an exchange does
+        if (delay == 3) begin
+          other = $urandom_range(ENTRIES - 1);
+          if (other != leaf) begin
+            tree_update(other, 1'b1, base + time_t'($urandom_range(20000)), 1'b0);
+            clocks += WALK_CLOCKS;
+          end
+        end
+        repeat (delay - 1) begin
+          if (tree_root_valid) begin
+            fail("tree_refill: root valid after a take");
+          end
+          step();
+          clocks++;
+        end
+        tree_update(leaf, $urandom_range(4) != 0, launch, 1'b0);
+        clocks += WALK_CLOCKS;
+      end
+
+      // Note the clocks from the take to the next root when the update came at once
+      if (tree_root_valid && delay < 2) begin
+        if (latency[delay] >= 0 && latency[delay] != clocks) begin
+          fail($sformatf("tree_refill: root valid %0d clocks after the take, before %0d", clocks,
+                         latency[delay]));
+        end
+        latency[delay] = clocks;
+      end
+      base = tree_root_valid ? tree_root_value : base;
+    end
+    tree_report("tree_refill");
+    $display("tree_refill: root valid %0d clocks after a take with its update, %0d with the update a clock later",
+             latency[0], latency[1]);
+    if (tree_takes < 1000 || latency[0] != WALK_CLOCKS || latency[1] != WALK_CLOCKS + 1) begin
+      fail("tree_refill: too few takes or a root too late");
+    end
+  endtask
+
+  // Reset in the middle of walks, then go on
+  task automatic test_tree_reset();
+    time_t base;
+    tree_start();
+    base = time_t'($urandom);
+    for (int round = 0; round < 40; round++) begin
+      tree_random_updates(int'($urandom_range(5, 80)), base, 32'd100000, 100);
+      tree_update_valid = 1'b1;
+      tree_update_leaf = LEAF_W'($urandom);
+      tree_update_active = 1'b1;
+      tree_update_value = base;
+      tree_root_take = tree_root_valid && $urandom_range(1) == 0;
+      step();
+      tree_idle();
+      repeat ($urandom_range(WALK_CLOCKS - 2)) step();
+      do_reset($urandom_range(1, 2));
+      tree_reset_model();
+      if (!tree_update_ready || tree_root_valid) begin
+        fail($sformatf("tree_reset: update_ready %0b root_valid %0b after reset", tree_update_ready,
+                       tree_root_valid));
+      end
+      tree_check_root("tree_reset: after reset");
+    end
+    tree_report("tree_reset");
+  endtask
+
   // Main
 
   initial begin
@@ -578,6 +982,7 @@ module tb;
     rst_n = 1'b0;
     free_idle();
     keys_idle();
+    tree_idle();
     free_offers = 0;
     free_takes = 0;
     free_releases = 0;
@@ -589,6 +994,11 @@ module tb;
     keys_inserts = 0;
     keys_removes = 0;
     keys_full_clocks = 0;
+    tree_updates = 0;
+    tree_roots_checked = 0;
+    tree_ties_checked = 0;
+    tree_takes = 0;
+    tree_most_active = 0;
 
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "";
@@ -607,11 +1017,17 @@ module tb;
       "free_full": test_free_full();
       "keys_random": test_keys_random();
       "keys_full": test_keys_full();
+      "tree_random": test_tree_random();
+      "tree_full": test_tree_full();
+      "tree_wrap": test_tree_wrap();
+      "tree_refill": test_tree_refill();
+      "tree_reset": test_tree_reset();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
     free_idle();
     keys_idle();
+    tree_idle();
     repeat (4) step();
     if (errors == 0) begin
       $display("TEST PASSED");
