@@ -24,7 +24,7 @@ module kgw_can_egress_keys
   localparam int unsigned INDEX_W = $clog2(KEYS);
 
   logic [KEYS-1:0] valid_q;
-  logic [KEY_W-1:0] key_q[KEYS];
+  logic [KEYS-1:0][KEY_W-1:0] key_q;
   logic insert_go;
 
   logic lookup_q;

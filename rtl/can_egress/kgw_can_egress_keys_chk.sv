@@ -20,7 +20,7 @@ module kgw_can_egress_keys_chk
     input logic [$clog2(KEYS)-1:0] remove_index,
     input logic [  $clog2(KEYS):0] key_count,
     input logic [        KEYS-1:0] valid_map,
-    input logic [       KEY_W-1:0] keys        [KEYS]
+    input logic [KEYS-1:0][KEY_W-1:0] keys
 );
 
   localparam int unsigned INDEX_W = $clog2(KEYS);
