@@ -44,11 +44,11 @@ module kgw_can_egress
   localparam int unsigned FREE_SOURCES = 2 * NUM_CAN + 1;
 
   time_t now;
-  time_t now_ahead;
+  time_t now_near;
   assign now = time_bus.monotonic_ns;
 
-  // Look ahead for the exchange
-  assign now_ahead = now + EXCHANGE_LEAD_NS;
+  // Look ahead for the give-back margin
+  assign now_near = now + time_t'(GIVEBACK_MARGIN_NS);
 
   // Init has no sweep
   always_ff @(posedge clk) begin
@@ -174,28 +174,18 @@ module kgw_can_egress
   logic [NUM_CAN-1:0] payload_request_valid;
   cell_t [NUM_CAN-1:0] payload_request_handle;
   logic [NUM_CAN-1:0][1:0] payload_request_slot;
-  logic [NUM_CAN-1:0] header_request_valid;
-  cell_t [NUM_CAN-1:0] header_request_handle;
   logic [NUM_CAN-1:0] read_data_valid;
-  logic [NUM_CAN-1:0] link_request_valid;
-  cell_t [NUM_CAN-1:0] link_request_handle;
-  logic [NUM_CAN-1:0] link_request_accept;
-  logic [NUM_CAN-1:0] link_data_valid;
-  logic [NUM_CAN-1:0] job_valid;
-  cell_t [NUM_CAN-1:0] job_handle;
-  cell_t [NUM_CAN-1:0] job_next;
-  logic [NUM_CAN-1:0] job_ack;
   logic [NUM_CAN-1:0] event_frame_out;
   logic [NUM_CAN-1:0] event_abort;
   logic [NUM_CAN-1:0] event_stale;
   logic [NUM_CAN-1:0] event_queue_full;
   logic [NUM_CAN-1:0][QUEUED_W-1:0] queued;
   logic [NUM_CAN-1:0][BACKLOG_W-1:0] backlog_count;
-  logic [NUM_CAN-1:0][LISTS_W-1:0] lists_used;
+  logic [NUM_CAN-1:0][KEY_COUNT_W-1:0] key_count;
   logic [NUM_CAN-1:0][1:0] handover_state;
   logic [NUM_CAN-1:0][TX_TAG_W-1:0] next_tag;
   logic [1:0] read_slot_out;
-  logic [2*NUM_CAN-1:0] read_accept;
+  logic [NUM_CAN-1:0] read_accept;
 
   for (genvar c = 0; c < NUM_CAN; c++) begin : g_channel
     can_header_t header;
@@ -206,7 +196,7 @@ module kgw_can_egress
       .operational(operational),
       .enable(channel_enable_q[c]),
       .now(now),
-      .now_ahead(now_ahead),
+      .now_near(now_near),
       .limit(backlog_limit_q[c]),
       .arrive_valid(arrive_valid[c]),
       .arrive_frame(arrival_frame_q),
@@ -223,21 +213,9 @@ module kgw_can_egress
       .read_request_handle(payload_request_handle[c]),
       .read_request_slot(payload_request_slot[c]),
       .read_request_accept(read_accept[c]),
-      .header_request_valid(header_request_valid[c]),
-      .header_request_handle(header_request_handle[c]),
-      .header_request_accept(read_accept[NUM_CAN+c]),
       .read_data_valid(read_data_valid[c]),
       .read_data_slot(read_slot_out),
       .read_data(buffer.read_resp_data),
-      .link_request_valid(link_request_valid[c]),
-      .link_request_handle(link_request_handle[c]),
-      .link_request_accept(link_request_accept[c]),
-      .link_data_valid(link_data_valid[c]),
-      .link_data(buffer.link_resp_next),
-      .job_valid(job_valid[c]),
-      .job_handle(job_handle[c]),
-      .job_next(job_next[c]),
-      .job_ack(job_ack[c]),
       .tx_valid(can_tx_valid[c]),
       .tx_ready(can_tx_ready[c]),
       .tx_first(can_tx_first[c]),
@@ -255,7 +233,7 @@ module kgw_can_egress
       .event_queue_full(event_queue_full[c]),
       .queued(queued[c]),
       .backlog_count(backlog_count[c]),
-      .lists_used(lists_used[c]),
+      .key_count(key_count[c]),
       .handover_state(handover_state[c]),
       .next_tag(next_tag[c])
     );
@@ -363,19 +341,9 @@ module kgw_can_egress
     .payload_request_valid(payload_request_valid),
     .payload_request_handle(payload_request_handle),
     .payload_request_slot(payload_request_slot),
-    .header_request_valid(header_request_valid),
-    .header_request_handle(header_request_handle),
     .read_accept(read_accept),
     .read_data_valid(read_data_valid),
-    .read_data_slot(read_slot_out),
-    .link_request_valid(link_request_valid),
-    .link_request_handle(link_request_handle),
-    .link_request_accept(link_request_accept),
-    .link_data_valid(link_data_valid),
-    .job_valid(job_valid),
-    .job_handle(job_handle),
-    .job_next(job_next),
-    .job_ack(job_ack)
+    .read_data_slot(read_slot_out)
   );
 
   // Collect events
@@ -516,8 +484,10 @@ module kgw_can_egress
     limit_words = '0;
     status_words = '0;
     for (int c = 0; c < NUM_CAN; c++) begin
+      logic [7:0] keys_shown;
+      keys_shown = key_count[c][KEY_COUNT_W-1] ? 8'hFF : key_count[c][7:0];
       limit_words[c] = 32'(backlog_limit_q[c]);
-      status_words[c] = {4'd0, lists_used[c], backlog_count[c], next_tag[c], can_tx_abort_request[c], 1'b0,
+      status_words[c] = {keys_shown, backlog_count[c], next_tag[c], can_tx_abort_request[c], 1'b0,
                          handover_state[c], 2'd0, queued[c]};
     end
   end

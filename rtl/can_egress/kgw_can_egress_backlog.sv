@@ -6,277 +6,314 @@ module kgw_can_egress_backlog
 (
   input  logic                     clk,
   input  logic                     rst_n,
-  input  time_t                    now,
-  input  time_t                    now_ahead,
-  input  logic [BACKLOG_W-1:0]     limit,
 
-  input  logic                     probe_valid,
-  input  logic [KEY_W-1:0]         probe_key,
-  output logic                     filter_hit,
-  output time_t                    filter_launch,
+  input  logic                     lookup_valid,
+  input  logic [KEY_W-1:0]         lookup_key,
 
-  input  logic                     early_valid,
-  input  time_t                    early_launch,
-  input  logic                     early_from_filter,
-
-  input  logic                     join_pending,
   input  logic                     join_valid,
-  input  logic                     join_due,
-  output logic                     join_accept,
-  input  logic                     giveback_staged,
   input  logic                     giveback_valid,
-  input  frame_t                   stage_frame,
+  input  frame_t                   job_frame,
+  output logic                     job_ready,
+  output logic                     busy,
+
+  output logic                     ready_valid,
+  output frame_t                   ready_frame,
   input  logic                     pop_valid,
 
   output logic [BACKLOG_W-1:0]     backlog_count,
-  output logic [LISTS_W-1:0]       lists_used,
-  output logic                     earliest_soon,
-  output time_t                    earliest_launch,
-  output logic                     ready_valid,
-  output frame_t                   ready_frame,
-  output logic                     job_busy,
-
-  output logic                     job_valid,
-  output cell_t                    job_handle,
-  output cell_t                    job_next,
-  input  logic                     job_ack,
-
-  output logic                     read_request_valid,
-  output cell_t                    read_request_handle,
-  input  logic                     read_request_accept,
-  input  logic                     read_data_valid,
-  // Only the record header of the first cell is read here.
-  // verilator lint_off UNUSEDSIGNAL
-  input  logic [CELL_BITS-1:0]     read_data,
-  // verilator lint_on UNUSEDSIGNAL
-
-  output logic                     link_request_valid,
-  output cell_t                    link_request_handle,
-  input  logic                     link_request_accept,
-  input  logic                     link_data_valid,
-  input  cell_t                    link_data
+  output logic                     holds_frames,
+  output logic [KEY_COUNT_W-1:0]   key_count
 );
 
-  localparam int unsigned PAIRS = 3;
+  typedef enum logic [2:0] {
+    JOB_IDLE   = 3'd0,
+    JOB_CHAIN  = 3'd1,
+    JOB_HEAD   = 3'd2,
+    JOB_APPEND = 3'd3,
+    JOB_WRITE  = 3'd4,
+    JOB_WALK   = 3'd5
+  } job_state_e;
 
   typedef enum logic [1:0] {
     FETCH_IDLE  = 2'd0,
-    FETCH_WAIT  = 2'd1,
-    FETCH_READY = 2'd2
+    FETCH_CHAIN = 2'd1,
+    FETCH_FRAME = 2'd2
   } fetch_state_e;
 
-  list_t [LIST_COUNT-1:0] list_q;
-  list_t [LIST_COUNT-1:0] list_next;
-  logic [LIST_COUNT-1:0] reached_q;
-  logic [LISTS_W-1:0] used_q;
-  logic [BACKLOG_W-1:0] count_q;
-  logic exchange_open_q;
-  logic soon_q;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [KEY_INDEX_W-1:0] key_index_t;
 
-  logic [HASH_BUCKETS-1:0][BACKLOG_W-1:0] filter_count_q;
-  time_t [HASH_BUCKETS-1:0] filter_launch_q;
-  logic [HASH_BUCKETS-1:0][KEY_W-1:0] filter_key_q;
-  logic [HASH_BUCKETS-1:0] filter_mixed_q;
-  logic [HASH_W-1:0] probe_bucket_q;
-  logic [KEY_W-1:0] probe_key_q;
-  logic filter_hit_q;
-  logic filter_nonzero_q;
-  logic filter_same_key_q;
-  logic filter_mixed_out_q;
-  time_t filter_launch_out_q;
-
-  logic [PAIRS-1:0] pair_pending_q;
-  cell_t [PAIRS-1:0] pair_handle_q;
-  cell_t [PAIRS-1:0] pair_next_q;
-  logic [PAIRS-1:0] pair_first;
+  // Job and read-ahead state
+  job_state_e job_state_q;
+  logic job_giveback_q;
+  logic job_hit_q;
+  key_index_t job_index_q;
+  frame_t job_frame_q;
+  chain_t job_chain_q;
+  time_t job_launch_q;
+  time_t head_launch_q;
+  logic result_hit_q;
+  key_index_t result_index_q;
+  logic update_sent_q;
 
   fetch_state_e fetch_state_q;
-  logic fetch_stale_q;
-  logic header_arrived_q;
-  logic header_issued_q;
-  logic link_outstanding_q;
-  logic [1:0] links_arrived_q;
-  can_header_t fetch_header_q;
-  logic [1:0] fetch_count_q;
-  cell_t [FRAME_CELLS:0] chain_q;
-  logic fetch_restart;
-  logic fetch_done;
-  logic link_request_q;
-  logic link_hazard;
+  logic fetch_valid_q;
+  key_index_t fetch_leaf_q;
+  chain_t fetch_chain_q;
+  successor_t fetch_successor_q;
+  frame_t fetch_frame_q;
+  logic fetch_match;
+  logic fetch_start;
 
-  // Look up the filter entry of the probe over two clocks
-  // The probe holds still until its operation is applied, so the second clock may read it any time.
-  always_ff @(posedge clk) begin
-    if (probe_valid) begin
-      probe_bucket_q <= key_hash(probe_key);
-      probe_key_q <= probe_key;
-    end
-    filter_hit_q <= filter_count_q[probe_bucket_q] != '0
-                    && (filter_mixed_q[probe_bucket_q] || filter_key_q[probe_bucket_q] == probe_key_q);
-    filter_nonzero_q <= filter_count_q[probe_bucket_q] != '0;
-    filter_same_key_q <= filter_key_q[probe_bucket_q] == probe_key_q;
-    filter_mixed_out_q <= filter_mixed_q[probe_bucket_q];
-    filter_launch_out_q <= filter_launch_q[probe_bucket_q];
-  end
+  logic [BACKLOG_W-1:0] count_q;
+  logic exchange_open_q;
 
-  assign filter_hit = filter_hit_q;
-  assign filter_launch = filter_launch_out_q;
+  logic job_start;
+  logic append_go;
+  logic write_go;
+  logic chain_ends;
+  logic settled;
 
-  // Mark lists whose launch has been reached
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < LIST_COUNT; g++) begin
-      reached_q[g] <= list_q[g].valid && time_reached(now, list_q[g].launch);
-    end
-    soon_q <= list_q[0].valid && time_reached(now_ahead, list_q[0].launch);
-  end
+  // Key table, slot finder and winner tree
+  logic result_valid;
+  logic result_hit;
+  key_index_t result_index;
+  logic key_insert;
+  logic key_insert_ready;
+  key_index_t key_insert_index;
+  logic key_remove;
+  key_index_t key_remove_index;
 
-  // Place a joining or given-back frame
-  // The header of a placed frame stays in its first cell.
+  logic slot_free;
+  slot_t slot_index;
+  logic slot_take;
+  logic slot_release;
+  slot_t slot_release_index;
+  // The backlog keeps its own frame count, which an exchange leaves unchanged
   // verilator lint_off UNUSEDSIGNAL
-  frame_t place_frame;
+  logic [SLOT_W:0] slots_used;
   // verilator lint_on UNUSEDSIGNAL
-  logic [LIST_COUNT-1:0] match;
-  logic [LIST_COUNT-1:0] launch_before;
-  logic [LIST_COUNT-1:0] own_match_q;
-  logic [LIST_COUNT-1:0] own_before_q;
-  logic [LIST_COUNT-1:0] filter_match_q;
-  logic [LIST_COUNT-1:0] filter_before_q;
-  logic from_filter_q;
-  logic filter_not_later_q;
-  logic [LIST_COUNT-1:0] latest_reached;
-  logic [LIST_COUNT-1:0] target;
-  logic use_reached;
-  logic place_append;
-  logic place_open;
-  list_t target_list;
-  cell_t place_last;
 
-  assign place_frame = stage_frame;
-  assign place_last = (place_frame.cell_count == 2'd3) ? place_frame.cells[2] :
-                      (place_frame.cell_count == 2'd2) ? place_frame.cells[1] : place_frame.cells[0];
+  logic tree_update;
+  logic tree_ready;
+  key_index_t tree_leaf;
+  logic tree_active;
+  time_t tree_value;
+  logic root_valid;
+  key_index_t root_leaf;
+  // The root's launch is carried in the read-ahead frame
+  // verilator lint_off UNUSEDSIGNAL
+  time_t root_value;
+  // verilator lint_on UNUSEDSIGNAL
+  logic root_take;
 
-  // Compare the placed launch with the lists a clock ahead
-  // The channel has one operation in flight, so nothing changes the lists or the filter between its
-  // third stage and its apply, and the compares are registered there. Both launches that the frame
-  // can take are compared, and the filter's registered choice picks the result.
+  kgw_can_egress_keys #(
+    .KEYS(KEY_ENTRIES)
+  ) u_keys (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lookup_valid(lookup_valid),
+    .lookup_key(lookup_key),
+    .result_valid(result_valid),
+    .result_hit(result_hit),
+    .result_index(result_index),
+    .insert_valid(key_insert),
+    .insert_key(id_key(job_frame_q.header.id, job_frame_q.header.ide)),
+    .insert_ready(key_insert_ready),
+    .insert_index(key_insert_index),
+    .remove_valid(key_remove),
+    .remove_index(key_remove_index),
+    .key_count(key_count)
+  );
+
+  kgw_can_egress_free #(
+    .ENTRIES(SLOTS)
+  ) u_slots (
+    .clk(clk),
+    .rst_n(rst_n),
+    .free_valid(slot_free),
+    .free_index(slot_index),
+    .take(slot_take),
+    .release_valid(slot_release),
+    .release_index(slot_release_index),
+    .used_count(slots_used)
+  );
+
+  kgw_can_egress_tree #(
+    .LEAVES(KEY_ENTRIES)
+  ) u_tree (
+    .clk(clk),
+    .rst_n(rst_n),
+    .update_valid(tree_update),
+    .update_ready(tree_ready),
+    .update_leaf(tree_leaf),
+    .update_active(tree_active),
+    .update_value(tree_value),
+    .root_valid(root_valid),
+    .root_leaf(root_leaf),
+    .root_value(root_value),
+    .root_take(root_take)
+  );
+
+  // Frame, chain and successor stores
+  logic slot_read;
+  slot_t slot_read_index;
+  frame_t slot_data;
+  logic slot_write;
+  slot_t slot_write_index;
+  frame_t slot_write_data;
+
+  logic successor_read;
+  successor_t successor_data;
+  logic successor_write;
+  slot_t successor_write_index;
+  successor_t successor_write_data;
+
+  logic chain_read;
+  key_index_t chain_read_index;
+  chain_t chain_data;
+  logic chain_write;
+  key_index_t chain_write_index;
+  chain_t chain_write_data;
+
+  kgw_ram_1r1w #(
+    .DEPTH(SLOTS),
+    .WIDTH($bits(frame_t))
+  ) u_slot_ram (
+    .clk(clk),
+    .rd_en(slot_read),
+    .rd_addr(slot_read_index),
+    .rd_data(slot_data),
+    .wr_en(slot_write),
+    .wr_addr(slot_write_index),
+    .wr_data(slot_write_data)
+  );
+
+  kgw_ram_1r1w #(
+    .DEPTH(SLOTS),
+    .WIDTH($bits(successor_t))
+  ) u_successor_ram (
+    .clk(clk),
+    .rd_en(successor_read),
+    .rd_addr(slot_read_index),
+    .rd_data(successor_data),
+    .wr_en(successor_write),
+    .wr_addr(successor_write_index),
+    .wr_data(successor_write_data)
+  );
+
+  kgw_ram_1r1w #(
+    .DEPTH(KEY_ENTRIES),
+    .WIDTH($bits(chain_t))
+  ) u_chain_ram (
+    .clk(clk),
+    .rd_en(chain_read),
+    .rd_addr(chain_read_index),
+    .rd_data(chain_data),
+    .wr_en(chain_write),
+    .wr_addr(chain_write_index),
+    .wr_data(chain_write_data)
+  );
+
+  // Keep the key table's answer for the job
   always_ff @(posedge clk) begin
-    if (early_valid) begin
-      for (int g = 0; g < LIST_COUNT; g++) begin
-        own_match_q[g] <= list_q[g].valid && list_q[g].launch == early_launch;
-        own_before_q[g] <= list_q[g].valid && time_reached(early_launch, list_q[g].launch);
-        filter_match_q[g] <= list_q[g].valid && list_q[g].launch == filter_launch_out_q;
-        filter_before_q[g] <= list_q[g].valid && time_reached(filter_launch_out_q, list_q[g].launch);
-      end
-      from_filter_q <= early_from_filter;
-      filter_not_later_q <= time_reached(filter_launch_out_q, early_launch);
+    if (result_valid) begin
+      result_hit_q <= result_hit;
+      result_index_q <= result_index;
     end
   end
 
-  always_comb begin
-    match = from_filter_q ? filter_match_q : own_match_q;
-    launch_before = from_filter_q ? filter_before_q : own_before_q;
-    for (int g = 0; g < LIST_COUNT; g++) begin
-      latest_reached[g] = reached_q[g] && (g == LIST_COUNT - 1 || !reached_q[(g + 1) % LIST_COUNT]);
-    end
-    // Decide the target from the waiting join. Only its apply, which waits on the stall, then comes late.
-    use_reached = join_pending && join_due && (|reached_q);
-    target = use_reached ? latest_reached : match;
-    place_append = |target;
-    place_open = !place_append && (used_q != LISTS_W'(LIST_COUNT));
-    target_list = '0;
-    for (int g = 0; g < LIST_COUNT; g++) begin
-      target_list = target_list | ({$bits(list_t){target[g]}} & list_q[g]);
-    end
-  end
+  // Start a job only with no read-ahead under way, as both read the chain store
+  assign settled = tree_ready && !update_sent_q;
+  assign job_start = (join_valid || giveback_valid) && job_ready;
+  assign job_ready = (job_state_q == JOB_IDLE) && (fetch_state_q == FETCH_IDLE);
 
-  assign join_accept = join_valid && (count_q < limit) && (place_append || place_open);
+  assign append_go = (job_state_q == JOB_APPEND) && slot_free;
+  assign write_go = (job_state_q == JOB_WRITE) && slot_free && settled && (job_hit_q || key_insert_ready);
 
-  // Update the lists
-  // The placed and popped lists are formed from registers and the staged operation alone, and the
-  // late place_go only picks between them. The give-back selects use the staged give-back, which
-  // equals the applied one whenever place_go is high.
-  logic place_go;
-  list_t opened;
-  list_t [LIST_COUNT-1:0] list_placed;
-  list_t [LIST_COUNT-1:0] list_popped;
+  // Read ahead the first frame of the root's chain
+  assign fetch_match = fetch_valid_q && (fetch_leaf_q == root_leaf);
+  assign fetch_start = (fetch_state_q == FETCH_IDLE) && (job_state_q == JOB_IDLE) && !join_valid && !giveback_valid
+                       && !pop_valid && root_valid && settled && !fetch_match;
 
-  assign place_go = join_accept || giveback_valid;
-  assign opened = '{valid: 1'b1, launch: place_frame.launch, head: place_frame.cells[0], tail: place_last, count: BACKLOG_W'(1)};
-
-  always_comb begin
-    list_placed = list_q;
-    if (place_append) begin
-      for (int g = 0; g < LIST_COUNT; g++) begin
-        if (target[g]) begin
-          list_placed[g].count = list_q[g].count + 1'b1;
-          if (giveback_staged) begin
-            list_placed[g].head = place_frame.cells[0];
-          end else begin
-            list_placed[g].tail = place_last;
-          end
-        end
-      end
-    end else begin
-      for (int g = 0; g < LIST_COUNT; g++) begin
-        if (launch_before[g]) begin
-          list_placed[g] = list_q[g];
-        end else if (g == 0 || launch_before[(g + LIST_COUNT - 1) % LIST_COUNT]) begin
-          list_placed[g] = opened;
-        end else begin
-          list_placed[g] = list_q[(g + LIST_COUNT - 1) % LIST_COUNT];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    list_popped = list_q;
-    if (list_q[0].count == BACKLOG_W'(1)) begin
-      for (int g = 0; g < LIST_COUNT - 1; g++) begin
-        list_popped[g] = list_q[g + 1];
-      end
-      list_popped[LIST_COUNT-1].valid = 1'b0;
-    end else begin
-      list_popped[0].count = list_q[0].count - 1'b1;
-      list_popped[0].head = chain_q[fetch_count_q];
-    end
-  end
-
-  // Pick the next lists
-  always_comb begin
-    if (place_go) begin
-      list_next = list_placed;
-    end else if (pop_valid) begin
-      list_next = list_popped;
-    end else begin
-      list_next = list_q;
-    end
-  end
+  assign ready_valid = fetch_match && root_valid && settled && (job_state_q == JOB_IDLE) && (fetch_state_q == FETCH_IDLE);
+  assign ready_frame = fetch_frame_q;
+  assign chain_ends = fetch_chain_q.tail == fetch_chain_q.head;
+  assign busy = (job_state_q != JOB_IDLE) || (fetch_state_q != FETCH_IDLE) || (root_valid && settled && !fetch_match);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int g = 0; g < LIST_COUNT; g++) begin
-        list_q[g].valid <= 1'b0;
-      end
-      used_q <= '0;
+      job_state_q <= JOB_IDLE;
+      fetch_state_q <= FETCH_IDLE;
+      fetch_valid_q <= 1'b0;
+      update_sent_q <= 1'b0;
       count_q <= '0;
       exchange_open_q <= 1'b0;
     end else begin
-      list_q <= list_next;
-      if (place_go && !place_append) begin
-        used_q <= used_q + 1'b1;
-      end else if (pop_valid && list_q[0].count == BACKLOG_W'(1)) begin
-        used_q <= used_q - 1'b1;
+      update_sent_q <= tree_update;
+
+      // Step the job
+      unique case (job_state_q)
+        JOB_IDLE: begin
+          if (job_start) begin
+            job_state_q <= result_hit_q ? JOB_CHAIN : JOB_WRITE;
+          end else if (pop_valid) begin
+            job_state_q <= JOB_WALK;
+          end
+        end
+        JOB_CHAIN: begin
+          job_state_q <= job_giveback_q ? JOB_HEAD : JOB_APPEND;
+        end
+        JOB_HEAD: begin
+          job_state_q <= JOB_WRITE;
+        end
+        JOB_APPEND: begin
+          if (append_go) begin
+            job_state_q <= JOB_IDLE;
+          end
+        end
+        JOB_WRITE: begin
+          if (write_go) begin
+            job_state_q <= JOB_WALK;
+          end
+        end
+        JOB_WALK: begin
+          if (settled) begin
+            job_state_q <= JOB_IDLE;
+          end
+        end
+        default: job_state_q <= JOB_IDLE;
+      endcase
+
+      // Step the read-ahead
+      unique case (fetch_state_q)
+        FETCH_IDLE: begin
+          if (fetch_start) begin
+            fetch_state_q <= FETCH_CHAIN;
+            fetch_valid_q <= 1'b0;
+          end
+        end
+        FETCH_CHAIN: begin
+          fetch_state_q <= FETCH_FRAME;
+        end
+        FETCH_FRAME: begin
+          fetch_state_q <= FETCH_IDLE;
+          fetch_valid_q <= 1'b1;
+        end
+        default: fetch_state_q <= FETCH_IDLE;
+      endcase
+      // Drop the read-ahead when its chain loses its first frame or gets a new one
+      if (pop_valid || (write_go && job_giveback_q && job_hit_q && job_index_q == fetch_leaf_q)) begin
+        fetch_valid_q <= 1'b0;
       end
-      // Count an exchange as one step
-      // The entry given back takes over the count of the head frame, which the refill that follows
-      // takes to the queue, so the count never passes the limit in an exchange.
-      if (place_go && !giveback_staged) begin
+
+      // Count frames, with the entry given back standing in for the frame that will leave
+      if (job_start && join_valid) begin
         count_q <= count_q + 1'b1;
       end else if (pop_valid && !exchange_open_q) begin
         count_q <= count_q - 1'b1;
       end
-      if (giveback_valid) begin
+      if (job_start && giveback_valid) begin
         exchange_open_q <= 1'b1;
       end else if (pop_valid) begin
         exchange_open_q <= 1'b0;
@@ -284,193 +321,111 @@ module kgw_can_egress_backlog
     end
   end
 
-  // Count backlog frames per hash
-  // Every operation probes the filter with its own key, and nothing else changes the entry before
-  // the operation is applied, so the update works from the registered probe.
+  // Hold the job's frame and what the stores return for it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      filter_count_q <= '0;
-      filter_mixed_q <= '0;
-    end else if (place_go) begin
-      filter_count_q[probe_bucket_q] <= filter_count_q[probe_bucket_q] + 1'b1;
-      filter_mixed_q[probe_bucket_q] <= filter_nonzero_q && (filter_mixed_out_q || !filter_same_key_q);
-    end else if (pop_valid) begin
-      filter_count_q[probe_bucket_q] <= filter_count_q[probe_bucket_q] - 1'b1;
+    if (job_start) begin
+      job_giveback_q <= giveback_valid;
+      job_hit_q <= result_hit_q;
+      job_index_q <= result_index_q;
+      job_frame_q <= job_frame;
+      job_launch_q <= job_frame.launch;
+    end
+    if (job_state_q == JOB_CHAIN) begin
+      job_chain_q <= chain_data;
+      // Take the later of the frame's launch and the chain's last, unless the frame is given back
+      if (!job_giveback_q && !time_reached(job_frame_q.launch, chain_data.last)) begin
+        job_launch_q <= chain_data.last;
+      end
+    end
+    if (job_state_q == JOB_HEAD) begin
+      head_launch_q <= slot_data.launch;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (place_go) begin
-      if (!filter_nonzero_q || !(from_filter_q || filter_not_later_q)) begin
-        filter_launch_q[probe_bucket_q] <= place_frame.launch;
-      end
-      if (!filter_nonzero_q) begin
-        filter_key_q[probe_bucket_q] <= probe_key_q;
-      end
-    end
-  end
-
-  // Queue the link writes of a placed frame
+  // Read the chain store for a job or the read-ahead, and the slot stores for either
   always_comb begin
-    pair_first = '0;
-    for (int p = 0; p < PAIRS; p++) begin
-      if (pair_pending_q[p] && pair_first == '0) begin
-        pair_first[p] = 1'b1;
+    chain_read = job_start && result_hit_q || fetch_start;
+    chain_read_index = fetch_start ? root_leaf : result_index_q;
+    slot_read = (job_state_q == JOB_CHAIN && job_giveback_q) || (fetch_state_q == FETCH_CHAIN);
+    slot_read_index = chain_data.head;
+    successor_read = fetch_state_q == FETCH_CHAIN;
+  end
+
+  // Capture the read-ahead
+  always_ff @(posedge clk) begin
+    if (fetch_start) begin
+      fetch_leaf_q <= root_leaf;
+    end
+    if (fetch_state_q == FETCH_CHAIN) begin
+      fetch_chain_q <= chain_data;
+    end
+    if (fetch_state_q == FETCH_FRAME) begin
+      fetch_frame_q <= slot_data;
+      fetch_successor_q <= successor_data;
+    end
+    // Follow an append to the chain read ahead
+    if (append_go && fetch_valid_q && job_index_q == fetch_leaf_q) begin
+      fetch_chain_q.tail <= slot_index;
+      fetch_chain_q.last <= job_launch_q;
+      if (fetch_chain_q.tail == fetch_chain_q.head) begin
+        fetch_successor_q <= '{next: slot_index, launch: job_launch_q};
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pair_pending_q <= '0;
-    end else if (place_go) begin
-      pair_pending_q[0] <= place_frame.cell_count >= 2'd2;
-      pair_pending_q[1] <= place_frame.cell_count == 2'd3;
-      pair_pending_q[2] <= place_append;
-    end else if (job_ack) begin
-      pair_pending_q <= pair_pending_q & ~pair_first;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (place_go) begin
-      pair_handle_q[0] <= place_frame.cells[0];
-      pair_next_q[0] <= place_frame.cells[1];
-      pair_handle_q[1] <= place_frame.cells[1];
-      pair_next_q[1] <= place_frame.cells[2];
-      pair_handle_q[2] <= giveback_staged ? place_last : target_list.tail;
-      pair_next_q[2] <= giveback_staged ? target_list.head : place_frame.cells[0];
-    end
-  end
-
-  assign job_busy = |pair_pending_q;
-  assign job_valid = |pair_pending_q;
+  // Write the stores
   always_comb begin
-    job_handle = '0;
-    job_next = '0;
-    for (int p = 0; p < PAIRS; p++) begin
-      if (pair_first[p]) begin
-        job_handle = pair_handle_q[p];
-        job_next = pair_next_q[p];
-      end
-    end
-  end
+    frame_t placed;
+    placed = job_frame_q;
+    placed.launch = job_launch_q;
 
-  // Read the earliest list's head frame ahead of need
-  assign fetch_restart = (place_go && place_append && target[0] && (giveback_staged || list_q[0].count == BACKLOG_W'(1)))
-                         || (place_go && !place_append && !launch_before[0]);
-  assign fetch_done = header_arrived_q && !link_request_q && !link_outstanding_q && (links_arrived_q == fetch_count_q);
+    slot_take = append_go || write_go;
+    slot_write = append_go || write_go;
+    slot_write_index = slot_index;
+    slot_write_data = placed;
 
-  always_comb begin
-    link_hazard = 1'b0;
-    for (int p = 0; p < PAIRS; p++) begin
-      if (pair_pending_q[p] && pair_handle_q[p] == chain_q[links_arrived_q]) begin
-        link_hazard = 1'b1;
-      end
-    end
-  end
+    successor_write = append_go || (write_go && job_hit_q);
+    successor_write_index = append_go ? job_chain_q.tail : slot_index;
+    successor_write_data = append_go ? '{next: slot_index, launch: job_launch_q}
+                                     : '{next: job_chain_q.head, launch: head_launch_q};
 
-  // A presented read stays until taken, so the next link read is registered first
-  logic link_start;
-  cell_t link_request_handle_q;
+    key_insert = write_go && !job_hit_q;
 
-  assign link_start = (fetch_state_q == FETCH_WAIT) && !link_request_q && !link_outstanding_q && !link_hazard
-                      && (links_arrived_q == 2'd0 || (header_arrived_q && links_arrived_q < fetch_count_q));
-  assign read_request_valid = (fetch_state_q == FETCH_WAIT) && !header_issued_q;
-  assign read_request_handle = chain_q[0];
-  assign link_request_valid = link_request_q;
-  assign link_request_handle = link_request_handle_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_request_q <= 1'b0;
-    end else if (link_start) begin
-      link_request_q <= 1'b1;
-    end else if (link_request_accept) begin
-      link_request_q <= 1'b0;
-    end
-    if (link_start) begin
-      link_request_handle_q <= chain_q[links_arrived_q];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_state_q <= FETCH_IDLE;
-      fetch_stale_q <= 1'b0;
-      header_arrived_q <= 1'b0;
-      header_issued_q <= 1'b0;
-      link_outstanding_q <= 1'b0;
-      links_arrived_q <= '0;
+    chain_write = append_go || write_go || (pop_valid && !chain_ends);
+    if (pop_valid) begin
+      chain_write_index = fetch_leaf_q;
+      chain_write_data = '{head: fetch_successor_q.next, tail: fetch_chain_q.tail, last: fetch_chain_q.last};
+    end else if (append_go) begin
+      chain_write_index = job_index_q;
+      chain_write_data = '{head: job_chain_q.head, tail: slot_index, last: job_launch_q};
+    end else if (job_hit_q) begin
+      chain_write_index = job_index_q;
+      chain_write_data = '{head: slot_index, tail: job_chain_q.tail, last: job_chain_q.last};
     end else begin
-      unique case (fetch_state_q)
-        FETCH_IDLE: begin
-          if (list_q[0].valid && !place_go && !pop_valid) begin
-            fetch_state_q <= FETCH_WAIT;
-            fetch_stale_q <= 1'b0;
-            header_arrived_q <= 1'b0;
-            header_issued_q <= 1'b0;
-            link_outstanding_q <= 1'b0;
-            links_arrived_q <= '0;
-          end
-        end
-        FETCH_WAIT: begin
-          if (read_request_valid && read_request_accept) begin
-            header_issued_q <= 1'b1;
-          end
-          if (read_data_valid) begin
-            header_arrived_q <= 1'b1;
-          end
-          if (link_request_q && link_request_accept) begin
-            link_outstanding_q <= 1'b1;
-          end
-          if (link_data_valid) begin
-            link_outstanding_q <= 1'b0;
-            links_arrived_q <= links_arrived_q + 2'd1;
-          end
-          if (fetch_restart) begin
-            fetch_stale_q <= 1'b1;
-          end
-          // Finish a stale fetch before starting again, so no answer is taken for the wrong head
-          if (fetch_done) begin
-            fetch_state_q <= (fetch_stale_q || fetch_restart) ? FETCH_IDLE : FETCH_READY;
-          end
-        end
-        FETCH_READY: begin
-          if (fetch_restart || pop_valid) begin
-            fetch_state_q <= FETCH_IDLE;
-          end
-        end
-        default: fetch_state_q <= FETCH_IDLE;
-      endcase
+      chain_write_index = key_insert_index;
+      chain_write_data = '{head: slot_index, tail: slot_index, last: job_launch_q};
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (fetch_state_q == FETCH_IDLE) begin
-      chain_q[0] <= list_q[0].head;
+    // Set the leaf of a new first frame, or clear it when the chain empties
+    tree_update = write_go || pop_valid;
+    root_take = pop_valid;
+    if (pop_valid) begin
+      tree_leaf = fetch_leaf_q;
+      tree_active = !chain_ends;
+      tree_value = chain_ends ? '0 : fetch_successor_q.launch;
+    end else begin
+      tree_leaf = job_hit_q ? job_index_q : key_insert_index;
+      tree_active = 1'b1;
+      tree_value = job_launch_q;
     end
-    if (read_data_valid) begin
-      fetch_header_q.id <= {read_data[36:32], read_data[47:40], read_data[55:48], read_data[63:56]};
-      fetch_header_q.ide <= read_data[12];
-      fetch_header_q.fdf <= read_data[11];
-      fetch_header_q.brs <= read_data[10];
-      fetch_header_q.esi <= read_data[9];
-      fetch_header_q.dlc <= read_data[23:20];
-      fetch_count_q <= record_cells(read_data[7:0]);
-    end
-    if (link_data_valid) begin
-      chain_q[links_arrived_q + 2'd1] <= link_data;
-    end
-  end
 
-  assign ready_valid = fetch_state_q == FETCH_READY;
-  assign ready_frame = '{header: fetch_header_q, launch: list_q[0].launch, cell_count: fetch_count_q,
-                         cells: {chain_q[2], chain_q[1], chain_q[0]}};
+    key_remove = pop_valid && chain_ends;
+    key_remove_index = fetch_leaf_q;
+    slot_release = pop_valid;
+    slot_release_index = fetch_chain_q.head;
+  end
 
   assign backlog_count = count_q;
-  assign lists_used = used_q;
-  assign earliest_soon = soon_q;
-  assign earliest_launch = list_q[0].launch;
+  assign holds_frames = (count_q != '0) || exchange_open_q;
 
 endmodule

@@ -18,21 +18,9 @@ module kgw_can_egress_buffer
   input  logic [NUM_CAN-1:0]                      payload_request_valid,
   input  cell_t [NUM_CAN-1:0]                     payload_request_handle,
   input  logic [NUM_CAN-1:0][1:0]                 payload_request_slot,
-  input  logic [NUM_CAN-1:0]                      header_request_valid,
-  input  cell_t [NUM_CAN-1:0]                     header_request_handle,
-  output logic [2*NUM_CAN-1:0]                    read_accept,
+  output logic [NUM_CAN-1:0]                      read_accept,
   output logic [NUM_CAN-1:0]                      read_data_valid,
-  output logic [1:0]                              read_data_slot,
-
-  input  logic [NUM_CAN-1:0]                      link_request_valid,
-  input  cell_t [NUM_CAN-1:0]                     link_request_handle,
-  output logic [NUM_CAN-1:0]                      link_request_accept,
-  output logic [NUM_CAN-1:0]                      link_data_valid,
-
-  input  logic [NUM_CAN-1:0]                      job_valid,
-  input  cell_t [NUM_CAN-1:0]                     job_handle,
-  input  cell_t [NUM_CAN-1:0]                     job_next,
-  output logic [NUM_CAN-1:0]                      job_ack
+  output logic [1:0]                              read_data_slot
 );
 
   // Free engine
@@ -99,9 +87,8 @@ module kgw_can_egress_buffer
   assign buffer.free_handle = (free_work_index_q == 2'd2) ? free_work_cells_q[2] :
                               (free_work_index_q == 2'd1) ? free_work_cells_q[1] : free_work_cells_q[0];
 
-  // Cell reads, payload requests first in the index order and held once offered
-  localparam int unsigned READERS = 2 * NUM_CAN;
-  localparam int unsigned READ_INDEX_W = $clog2(READERS);
+  // Cell reads, held once offered
+  localparam int unsigned READERS = NUM_CAN;
 
   // Read request as queued toward the buffer manager
   typedef struct packed {
@@ -110,12 +97,8 @@ module kgw_can_egress_buffer
     logic [1:0]                 slot;
   } read_job_t;
 
-  logic [READERS-1:0] read_request;
-  logic header_read;
   logic [READERS-1:0] read_select;
   logic [READERS-1:0] read_lock_select_q;
-  logic [1:0] read_slot;
-  cell_t [READERS-1:0] read_handles;
   // One-hot grant is not needed beside its index
   // verilator lint_off UNUSEDSIGNAL
   logic [READERS-1:0] read_grant;
@@ -132,16 +115,14 @@ module kgw_can_egress_buffer
   logic [2:0][$clog2(NUM_CAN)-1:0] flight_channel_q;
   logic [2:0][1:0] flight_slot_q;
 
-  assign read_request = {header_request_valid, payload_request_valid};
-  assign read_handles = {header_request_handle, payload_request_handle};
-  assign read_push = |read_request && read_job_ready;
+  assign read_push = |payload_request_valid && read_job_ready;
 
   kgw_rr_arb #(
     .N(READERS)
   ) u_read_arb (
     .clk(clk),
     .rst_n(rst_n),
-    .req(read_request),
+    .req(payload_request_valid),
     .advance(read_push),
     .grant(read_grant),
     .grant_index(read_grant_index)
@@ -149,19 +130,15 @@ module kgw_can_egress_buffer
 
   assign read_index = read_lock_q ? read_lock_index_q : read_grant_index;
   assign read_select = read_lock_q ? read_lock_select_q : read_grant;
-  assign header_read = read_index >= READ_INDEX_W'(NUM_CAN);
   assign read_accept = read_push ? read_select : '0;
   always_comb begin
     read_job_in.handle = '0;
-    read_slot = '0;
-    for (int reader = 0; reader < READERS; reader++) begin
-      read_job_in.handle = read_job_in.handle | ({CELL_W{read_select[reader]}} & read_handles[reader]);
-    end
+    read_job_in.slot = '0;
     for (int c = 0; c < NUM_CAN; c++) begin
-      read_slot = read_slot | ({2{read_select[c]}} & payload_request_slot[c]);
+      read_job_in.handle = read_job_in.handle | ({CELL_W{read_select[c]}} & payload_request_handle[c]);
+      read_job_in.slot = read_job_in.slot | ({2{read_select[c]}} & payload_request_slot[c]);
     end
-    read_job_in.channel = header_read ? 3'(read_index - READ_INDEX_W'(NUM_CAN)) : 3'(read_index);
-    read_job_in.slot = header_read ? 2'd3 : read_slot;
+    read_job_in.channel = read_index;
   end
 
   always_ff @(posedge clk) begin
@@ -170,7 +147,7 @@ module kgw_can_egress_buffer
       read_lock_index_q <= '0;
       read_lock_select_q <= '0;
     end else begin
-      read_lock_q <= |read_request && !read_job_ready;
+      read_lock_q <= |payload_request_valid && !read_job_ready;
       read_lock_index_q <= read_index;
       read_lock_select_q <= read_select;
     end
@@ -186,7 +163,7 @@ module kgw_can_egress_buffer
   ) u_read_jobs (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(|read_request),
+    .in_valid(|payload_request_valid),
     .in_ready(read_job_ready),
     .in_data(read_job_in),
     .out_valid(buffer.read_valid),
@@ -219,108 +196,13 @@ module kgw_can_egress_buffer
     end
   end
 
-  // Link reads, held once offered
-  // One-hot grant is not needed beside its index
-  // verilator lint_off UNUSEDSIGNAL
-  logic [NUM_CAN-1:0] link_grant;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [$clog2(NUM_CAN)-1:0] link_grant_index;
-  logic [$clog2(NUM_CAN)-1:0] link_index;
-  logic link_lock_q;
-  logic [NUM_CAN-1:0] link_select;
-  logic [NUM_CAN-1:0] link_lock_select_q;
-  logic [$clog2(NUM_CAN)-1:0] link_lock_index_q;
-  logic [2:0] link_flight_valid_q;
-  logic [2:0][$clog2(NUM_CAN)-1:0] link_flight_channel_q;
-
-  kgw_rr_arb #(
-    .N(NUM_CAN)
-  ) u_link_read_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .req(link_request_valid),
-    .advance(buffer.link_read_valid && buffer.link_read_ready),
-    .grant(link_grant),
-    .grant_index(link_grant_index)
-  );
-
-  assign link_index = link_lock_q ? link_lock_index_q : link_grant_index;
-  assign link_select = link_lock_q ? link_lock_select_q : link_grant;
-  assign buffer.link_read_valid = |link_request_valid;
-  assign link_request_accept = (buffer.link_read_valid && buffer.link_read_ready) ? link_select : '0;
-  always_comb begin
-    buffer.link_read_handle = '0;
-    for (int c = 0; c < NUM_CAN; c++) begin
-      buffer.link_read_handle = buffer.link_read_handle | ({CELL_W{link_select[c]}} & link_request_handle[c]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_lock_q <= 1'b0;
-      link_lock_index_q <= '0;
-      link_lock_select_q <= '0;
-      link_flight_valid_q <= '0;
-    end else begin
-      link_lock_q <= buffer.link_read_valid && !buffer.link_read_ready;
-      link_lock_index_q <= link_index;
-      link_lock_select_q <= link_select;
-      link_flight_valid_q <= {link_flight_valid_q[1:0], buffer.link_read_valid && buffer.link_read_ready};
-    end
-    link_flight_channel_q <= {link_flight_channel_q[1:0], link_index};
-  end
-
-  always_comb begin
-    link_data_valid = '0;
-    if (link_flight_valid_q[2] && buffer.link_resp_valid) begin
-      link_data_valid[link_flight_channel_q[2]] = 1'b1;
-    end
-  end
-
-  // Link writes, held once offered
-  logic [NUM_CAN-1:0] job_grant;
-  // The index is not needed beside the one-hot grant
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(NUM_CAN)-1:0] job_grant_index;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [NUM_CAN-1:0] job_select;
-  logic job_lock_q;
-  logic [NUM_CAN-1:0] job_lock_select_q;
-
-  kgw_rr_arb #(
-    .N(NUM_CAN)
-  ) u_link_write_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .req(job_valid),
-    .advance(buffer.link_write_valid && buffer.link_write_ready),
-    .grant(job_grant),
-    .grant_index(job_grant_index)
-  );
-
-  assign job_select = job_lock_q ? job_lock_select_q : job_grant;
-  assign buffer.link_write_valid = |job_valid;
-  assign job_ack = (buffer.link_write_valid && buffer.link_write_ready) ? job_select : '0;
-  always_comb begin
-    buffer.link_write_handle = '0;
-    buffer.link_write_next = '0;
-    for (int c = 0; c < NUM_CAN; c++) begin
-      buffer.link_write_handle = buffer.link_write_handle | ({CELL_W{job_select[c]}} & job_handle[c]);
-      buffer.link_write_next = buffer.link_write_next | ({CELL_W{job_select[c]}} & job_next[c]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_lock_q <= 1'b0;
-      job_lock_select_q <= '0;
-    end else begin
-      job_lock_q <= buffer.link_write_valid && !buffer.link_write_ready;
-      job_lock_select_q <= job_select;
-    end
-  end
-
   // Unused buffer operations
+  // Backlog chains are kept in the unit, so the link RAM is not used.
+  assign buffer.link_read_valid = 1'b0;
+  assign buffer.link_read_handle = '0;
+  assign buffer.link_write_valid = 1'b0;
+  assign buffer.link_write_handle = '0;
+  assign buffer.link_write_next = '0;
   assign buffer.alloc_valid = 1'b0;
   assign buffer.alloc_account = '0;
   assign buffer.write_valid = 1'b0;

@@ -22,19 +22,15 @@ module kgw_can_egress_chk
   input logic [NUM_CAN-1:0][1:0]                       handover_state,
   input logic [NUM_CAN-1:0][TX_TAG_W-1:0]              next_tag,
   input logic [NUM_CAN-1:0][QUEUED_W-1:0]              queued,
-  input logic [NUM_CAN-1:0][LISTS_W-1:0]               lists_used,
   input entry_t [NUM_CAN-1:0][QUEUE_DEPTH-1:0]         queue_entries,
-  input list_t [NUM_CAN-1:0][LIST_COUNT-1:0]           backlog_lists,
-  input logic [NUM_CAN-1:0]                            place_go,
-  input time_t [NUM_CAN-1:0]                           place_launch,
-  input logic [NUM_CAN-1:0][LIST_COUNT-1:0]            place_match,
-  input logic [NUM_CAN-1:0][LIST_COUNT-1:0]            place_before,
+  input logic [NUM_CAN-1:0][QUEUE_DEPTH-1:0]           near_flags,
+  input time_t [NUM_CAN-1:0]                           root_launch,
   input logic [NUM_CAN-1:0][QUEUE_DEPTH-1:0]           retired_prefix,
   input logic [NUM_CAN-1:0]                            channel_enable,
   input logic [NUM_CAN-1:0]                            choose,
   input logic [NUM_CAN-1:0][$clog2(QUEUE_DEPTH)-1:0]   choose_index,
   input logic [NUM_CAN-1:0]                            giveback,
-  input logic [NUM_CAN-1:0][QUEUE_DEPTH-1:0]           giveback_onehot,
+  input logic [NUM_CAN-1:0][$clog2(QUEUE_DEPTH)-1:0]   giveback_index,
   input logic                                          stat_valid,
   input logic                                          stat_ready,
   input stat_event_t                                   stat_event,
@@ -45,12 +41,7 @@ module kgw_can_egress_chk
   input logic                                          read_ready,
   input cell_t                                         read_handle,
   input logic                                          link_read_valid,
-  input logic                                          link_read_ready,
-  input cell_t                                         link_read_handle,
   input logic                                          link_write_valid,
-  input logic                                          link_write_ready,
-  input cell_t                                         link_write_handle,
-  input cell_t                                         link_write_next,
   input logic                                          csr_req_valid,
   input logic                                          csr_req_ready,
   input logic                                          csr_resp_valid
@@ -97,10 +88,9 @@ module kgw_can_egress_chk
   a_stat_stable: assert property (@(posedge clk) disable iff (!rst_n) stat_valid && !stat_ready |=> stat_valid && $stable(stat_event));
   a_free_stable: assert property (@(posedge clk) disable iff (!rst_n) free_valid && !free_ready |=> free_valid && $stable(free_handle));
   a_read_stable: assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(read_handle));
-  a_link_read_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    link_read_valid && !link_read_ready |=> link_read_valid && $stable(link_read_handle));
-  a_link_write_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    link_write_valid && !link_write_ready |=> link_write_valid && $stable(link_write_handle) && $stable(link_write_next));
+
+  // The backlog keeps its chains in the unit and never uses the link RAM
+  a_no_link: assert property (@(posedge clk) disable iff (!rst_n) !link_read_valid && !link_write_valid);
 
   // Track the cells the unit holds
   logic [NUM_CELLS-1:0] held_q;
@@ -138,19 +128,9 @@ module kgw_can_egress_chk
   else $error("free of cell %0d that the unit does not hold", free_handle);
   a_read_held: assert property (@(posedge clk) disable iff (!rst_n) read_valid && read_ready |-> held_q[read_handle])
   else $error("read of cell %0d that the unit does not hold", read_handle);
-  a_link_read_held: assert property (@(posedge clk) disable iff (!rst_n)
-    link_read_valid && link_read_ready |-> held_q[link_read_handle])
-  else $error("link read of cell %0d that the unit does not hold", link_read_handle);
-  a_link_write_held: assert property (@(posedge clk) disable iff (!rst_n)
-    link_write_valid && link_write_ready |-> held_q[link_write_handle] && held_q[link_write_next])
-  else $error("link write %0d to %0d on a cell the unit does not hold", link_write_handle, link_write_next);
 
   for (genvar c = 0; c < NUM_CAN; c++) begin : g_channel
     logic [QUEUE_DEPTH-1:0] order_ok;
-    logic [LIST_COUNT-1:0] lists_ok;
-    logic [LISTS_W-1:0] lists_valid;
-    logic [LIST_COUNT-1:0] live_match;
-    logic [LIST_COUNT-1:0] live_before;
     logic victim_idle;
     logic [QUEUE_DEPTH-1:0] live_prefix;
 
@@ -190,6 +170,9 @@ module kgw_can_egress_chk
     logic [QUEUE_DEPTH-1:0] eligible;
     logic chosen_has_earlier;
     logic giveback_has_later;
+    logic giveback_not_latest;
+    logic [QUEUE_DEPTH-1:0] qualifies;
+    time_t given_launch;
     logic [KEY_W-1:0] lowest_key;
     logic [KEY_W-1:0] offered_key;
 
@@ -216,13 +199,23 @@ module kgw_can_egress_chk
         end
       end
       giveback_has_later = 1'b0;
+      giveback_not_latest = 1'b0;
+      qualifies = '0;
+      given_launch = queue_entries[c][giveback_index[c]].frame.launch;
       if (giveback[c]) begin
-        for (int i = 0; i < QUEUE_DEPTH; i++) begin
-          for (int j = i + 1; j < QUEUE_DEPTH; j++) begin
-            if (giveback_onehot[c][i] && queue_entries[c][j].valid && !queue_entries[c][j].retired
-                && keys[j] == keys[i]) begin
-              giveback_has_later = 1'b1;
-            end
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          if (j > int'(giveback_index[c]) && queue_entries[c][j].valid && !queue_entries[c][j].retired
+              && keys[j] == keys[giveback_index[c]]) begin
+            giveback_has_later = 1'b1;
+          end
+          // Another qualifying entry launching later, or at the same time with a higher key
+          qualifies[j] = queue_entries[c][j].valid && !queue_entries[c][j].due && !near_flags[c][j]
+                      && !queue_entries[c][j].chosen && !queue_entries[c][j].retired
+                      && (j == QUEUE_DEPTH - 1 || !queue_entries[c][(j + 1) % QUEUE_DEPTH].valid
+                          || keys[(j + 1) % QUEUE_DEPTH] != keys[j]);
+          if (qualifies[j] && j != int'(giveback_index[c]) && time_reached(queue_entries[c][j].frame.launch, given_launch)
+              && (queue_entries[c][j].frame.launch != given_launch || j > int'(giveback_index[c]))) begin
+            giveback_not_latest = 1'b1;
           end
         end
       end
@@ -235,30 +228,34 @@ module kgw_can_egress_chk
     a_giveback_last: assert property (@(posedge clk) disable iff (!rst_n)
       giveback[c] |-> !giveback_has_later)
     else $error("channel %0d gives back an entry with a later frame of its key queued", c);
+    a_giveback_latest: assert property (@(posedge clk) disable iff (!rst_n)
+      giveback[c] |-> !giveback_not_latest)
+    else $error("channel %0d gives back entry %0d while a qualifying entry launches later", c, giveback_index[c]);
 
-    // Give back one idle entry that is not due, launching after the earliest list
+    // Give back one idle entry that is not due, launching after the backlog's first frame
     entry_t victim;
+    logic victim_near;
 
     always_comb begin
       victim = '0;
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        if (giveback_onehot[c][i]) begin
-          victim = queue_entries[c][i];
-        end
-      end
+      victim_near = 1'b0;
+      victim = queue_entries[c][giveback_index[c]];
+      victim_near = near_flags[c][giveback_index[c]];
     end
 
     a_giveback_one: assert property (@(posedge clk) disable iff (!rst_n)
-      giveback[c] |-> $onehot(giveback_onehot[c]) && victim.valid && !victim.retired)
-    else $error("channel %0d gives back %b", c, giveback_onehot[c]);
+      giveback[c] |-> victim.valid && !victim.retired)
+    else $error("channel %0d gives back entry %0d", c, giveback_index[c]);
     a_giveback_not_due: assert property (@(posedge clk) disable iff (!rst_n) giveback[c] |-> !victim.due)
     else $error("channel %0d gives back a due entry", c);
     a_giveback_idle: assert property (@(posedge clk) disable iff (!rst_n) giveback[c] |-> !victim.chosen)
     else $error("channel %0d gives back the entry in the controller", c);
-    a_giveback_after_earliest: assert property (@(posedge clk) disable iff (!rst_n)
-      giveback[c] |-> backlog_lists[c][0].valid && !time_reached(backlog_lists[c][0].launch, victim.frame.launch))
-    else $error("channel %0d gives back launch %0d, earliest list %0d", c, victim.frame.launch,
-                backlog_lists[c][0].launch);
+    a_giveback_after_root: assert property (@(posedge clk) disable iff (!rst_n)
+      giveback[c] |-> !time_reached(root_launch[c], victim.frame.launch))
+    else $error("channel %0d gives back launch %0d, backlog's first frame %0d", c, victim.frame.launch,
+                root_launch[c]);
+    a_giveback_not_near: assert property (@(posedge clk) disable iff (!rst_n) giveback[c] |-> !victim_near)
+    else $error("channel %0d gives back an entry within the margin of its launch", c);
 
     // A due entry is offered in the first clock the controller is idle, lowest key first
     a_offer_due: assert property (@(posedge clk) disable iff (!rst_n)
@@ -266,38 +263,12 @@ module kgw_can_egress_chk
           |-> can_tx_valid[c] && can_tx_first[c] && offered_key == lowest_key)
     else $error("channel %0d idle with a due entry of key %0h not offered", c, lowest_key);
 
-    // Lists are packed, counted and sorted by launch time
-    always_comb begin
-      lists_valid = '0;
-      for (int g = 0; g < LIST_COUNT; g++) begin
-        lists_valid = lists_valid + LISTS_W'(backlog_lists[c][g].valid);
-        lists_ok[g] = !backlog_lists[c][g].valid || backlog_lists[c][g].count != '0;
-        if (g < LIST_COUNT - 1 && backlog_lists[c][(g + 1) % LIST_COUNT].valid) begin
-          lists_ok[g] = lists_ok[g] && backlog_lists[c][g].valid
-                        && !time_reached(backlog_lists[c][g].launch, backlog_lists[c][(g + 1) % LIST_COUNT].launch);
-        end
-      end
-    end
-    a_lists_sorted: assert property (@(posedge clk) disable iff (!rst_n) &lists_ok && lists_valid == lists_used[c])
-    else $error("channel %0d backlog lists inconsistent: %b", c, lists_ok);
-
-    // Registered list compares equal those of the lists at the placement
-    always_comb begin
-      for (int g = 0; g < LIST_COUNT; g++) begin
-        live_match[g] = backlog_lists[c][g].valid && backlog_lists[c][g].launch == place_launch[c];
-        live_before[g] = backlog_lists[c][g].valid && time_reached(place_launch[c], backlog_lists[c][g].launch);
-      end
-    end
-    a_place_compares: assert property (@(posedge clk) disable iff (!rst_n)
-      place_go[c] |-> place_match[c] == live_match && place_before[c] == live_before)
-    else $error("channel %0d backlog placement used stale list compares", c);
-
     // The registered give-back choice names one entry that is still idle and not due
     // Read the entry from victim rather than from the queue, because the simulator otherwise samples
     // the whole queue of every channel at each clock edge for this assertion.
     assign victim_idle = victim.valid && !victim.chosen && !victim.due && !victim.retired;
     a_giveback_choice: assert property (@(posedge clk) disable iff (!rst_n)
-      giveback[c] |-> $onehot(giveback_onehot[c]) && victim_idle)
+      giveback[c] |-> victim_idle)
     else $error("channel %0d gives back an entry that is busy or due", c);
 
     // The registered retired prefix equals the one of the entries
@@ -334,25 +305,15 @@ bind kgw_can_egress kgw_can_egress_chk u_can_egress_chk (
   .handover_state(handover_state),
   .next_tag(next_tag),
   .queued(queued),
-  .lists_used(lists_used),
   .queue_entries({g_channel[5].u_channel.u_queue.store_q, g_channel[4].u_channel.u_queue.store_q,
                   g_channel[3].u_channel.u_queue.store_q, g_channel[2].u_channel.u_queue.store_q,
                   g_channel[1].u_channel.u_queue.store_q, g_channel[0].u_channel.u_queue.store_q}),
-  .backlog_lists({g_channel[5].u_channel.u_backlog.list_q, g_channel[4].u_channel.u_backlog.list_q,
-                  g_channel[3].u_channel.u_backlog.list_q, g_channel[2].u_channel.u_backlog.list_q,
-                  g_channel[1].u_channel.u_backlog.list_q, g_channel[0].u_channel.u_backlog.list_q}),
-  .place_go({g_channel[5].u_channel.u_backlog.place_go, g_channel[4].u_channel.u_backlog.place_go,
-              g_channel[3].u_channel.u_backlog.place_go, g_channel[2].u_channel.u_backlog.place_go,
-              g_channel[1].u_channel.u_backlog.place_go, g_channel[0].u_channel.u_backlog.place_go}),
-  .place_launch({g_channel[5].u_channel.u_backlog.place_frame.launch, g_channel[4].u_channel.u_backlog.place_frame.launch,
-                 g_channel[3].u_channel.u_backlog.place_frame.launch, g_channel[2].u_channel.u_backlog.place_frame.launch,
-                 g_channel[1].u_channel.u_backlog.place_frame.launch, g_channel[0].u_channel.u_backlog.place_frame.launch}),
-  .place_match({g_channel[5].u_channel.u_backlog.match, g_channel[4].u_channel.u_backlog.match,
-                g_channel[3].u_channel.u_backlog.match, g_channel[2].u_channel.u_backlog.match,
-                g_channel[1].u_channel.u_backlog.match, g_channel[0].u_channel.u_backlog.match}),
-  .place_before({g_channel[5].u_channel.u_backlog.launch_before, g_channel[4].u_channel.u_backlog.launch_before,
-                 g_channel[3].u_channel.u_backlog.launch_before, g_channel[2].u_channel.u_backlog.launch_before,
-                 g_channel[1].u_channel.u_backlog.launch_before, g_channel[0].u_channel.u_backlog.launch_before}),
+  .near_flags({g_channel[5].u_channel.u_queue.near_q, g_channel[4].u_channel.u_queue.near_q,
+                g_channel[3].u_channel.u_queue.near_q, g_channel[2].u_channel.u_queue.near_q,
+                g_channel[1].u_channel.u_queue.near_q, g_channel[0].u_channel.u_queue.near_q}),
+  .root_launch({g_channel[5].u_channel.ready_frame.launch, g_channel[4].u_channel.ready_frame.launch,
+                g_channel[3].u_channel.ready_frame.launch, g_channel[2].u_channel.ready_frame.launch,
+                g_channel[1].u_channel.ready_frame.launch, g_channel[0].u_channel.ready_frame.launch}),
   .retired_prefix({g_channel[5].u_channel.u_queue.below_retired, g_channel[4].u_channel.u_queue.below_retired,
                    g_channel[3].u_channel.u_queue.below_retired, g_channel[2].u_channel.u_queue.below_retired,
                    g_channel[1].u_channel.u_queue.below_retired, g_channel[0].u_channel.u_queue.below_retired}),
@@ -366,9 +327,9 @@ bind kgw_can_egress kgw_can_egress_chk u_can_egress_chk (
   .giveback({g_channel[5].u_channel.giveback_go, g_channel[4].u_channel.giveback_go,
              g_channel[3].u_channel.giveback_go, g_channel[2].u_channel.giveback_go,
              g_channel[1].u_channel.giveback_go, g_channel[0].u_channel.giveback_go}),
-  .giveback_onehot({g_channel[5].u_channel.u_queue.victim_onehot, g_channel[4].u_channel.u_queue.victim_onehot,
-                    g_channel[3].u_channel.u_queue.victim_onehot, g_channel[2].u_channel.u_queue.victim_onehot,
-                    g_channel[1].u_channel.u_queue.victim_onehot, g_channel[0].u_channel.u_queue.victim_onehot}),
+  .giveback_index({g_channel[5].u_channel.u_queue.victim_index, g_channel[4].u_channel.u_queue.victim_index,
+                   g_channel[3].u_channel.u_queue.victim_index, g_channel[2].u_channel.u_queue.victim_index,
+                   g_channel[1].u_channel.u_queue.victim_index, g_channel[0].u_channel.u_queue.victim_index}),
   .stat_valid(stat.valid),
   .stat_ready(stat.ready),
   .stat_event(stat.event_data),
@@ -379,12 +340,7 @@ bind kgw_can_egress kgw_can_egress_chk u_can_egress_chk (
   .read_ready(buffer.read_ready),
   .read_handle(buffer.read_handle),
   .link_read_valid(buffer.link_read_valid),
-  .link_read_ready(buffer.link_read_ready),
-  .link_read_handle(buffer.link_read_handle),
   .link_write_valid(buffer.link_write_valid),
-  .link_write_ready(buffer.link_write_ready),
-  .link_write_handle(buffer.link_write_handle),
-  .link_write_next(buffer.link_write_next),
   .csr_req_valid(csr.req_valid),
   .csr_req_ready(csr.req_ready),
   .csr_resp_valid(csr.resp_valid)
@@ -407,15 +363,22 @@ module kgw_can_egress_channel_chk
   input logic                    arrive_ide,
   input time_t                   arrive_launch,
   input logic [3:0]              stage_valid,
-  input logic [3:0][1:0]         stage_op,
   input cell_t                   refused_cell,
+  input logic                    apply_backlog,
   input logic                    apply_join,
-  input logic                    join_accept,
-  input logic                    reroute,
+  input logic                    arrive_op,
+  input logic                    refill_go,
+  input logic                    giveback_go,
   input logic                    exchange_open,
   input logic                    event_queue_full,
   input logic [QUEUED_W-1:0]     queued,
   input logic [BACKLOG_W-1:0]    backlog_count,
+  input logic                    job_idle,
+  input logic [SLOT_W:0]         slots_used,
+  input logic [KEY_COUNT_W-1:0]  key_count,
+  input logic                    pop_continues,
+  input time_t                   pop_launch,
+  input time_t                   next_launch,
   input logic                    release_valid,
   input logic                    release_ready,
   input cell_t                   release_cell,
@@ -491,7 +454,7 @@ module kgw_can_egress_channel_chk
   always_comb begin
     inside_count = 16'(queued) + 16'(backlog_count) + 16'(exchange_open) + 16'(release_valid) + 16'(drop_valid);
     for (int s = 0; s < 4; s++) begin
-      inside_count = inside_count + 16'(stage_valid[s] && stage_op[s] != OP_REFILL);
+      inside_count = inside_count + 16'(stage_valid[s]);
     end
   end
 
@@ -510,15 +473,30 @@ module kgw_can_egress_channel_chk
   a_key_order_backlog: assert property (@(posedge clk) disable iff (!rst_n) !order_broken_q)
   else $error("frame left ahead of the earlier frame of its key in cell %0d", order_cell_q);
 
-  // A join over the limit is refused and dropped unless it takes a queue entry
-  a_join_limit: assert property (@(posedge clk) disable iff (!rst_n)
-    apply_join && backlog_count >= limit |-> !join_accept && (reroute || event_queue_full))
+  // Slots and key entries in use match the frames and keys of the backlog between jobs
+  a_slots_counted: assert property (@(posedge clk) disable iff (!rst_n)
+    job_idle |-> slots_used == (SLOT_W + 1)'(backlog_count) + (SLOT_W + 1)'(exchange_open))
+  else $error("backlog holds %0d frames in %0d slots", backlog_count, slots_used);
+  a_keys_counted: assert property (@(posedge clk) disable iff (!rst_n)
+    job_idle |-> (key_count == '0) == (slots_used == '0) && (SLOT_W + 1)'(key_count) <= slots_used)
+  else $error("backlog holds %0d keys in %0d slots", key_count, slots_used);
+
+  // Launches never fall along a chain
+  a_chain_order: assert property (@(posedge clk) disable iff (!rst_n)
+    refill_go && pop_continues |-> time_reached(next_launch, pop_launch))
+  else $error("chain frame at %0d follows one at %0d", next_launch, pop_launch);
+
+  // Refill only into room, and exchange only with a full queue
+  a_refill_room: assert property (@(posedge clk) disable iff (!rst_n) refill_go |-> queued < QUEUED_W'(QUEUE_DEPTH));
+  a_giveback_full: assert property (@(posedge clk) disable iff (!rst_n)
+    giveback_go |-> queued == QUEUED_W'(QUEUE_DEPTH) && !exchange_open);
+
+  // A frame for the backlog joins below the limit and is dropped at it
+  a_join_limit: assert property (@(posedge clk) disable iff (!rst_n) apply_join |-> backlog_count < limit)
   else $error("join accepted with %0d frames in the backlog and a limit of %0d", backlog_count, limit);
-  a_join_limit_full: assert property (@(posedge clk) disable iff (!rst_n)
-    apply_join && backlog_count >= limit && queued == QUEUED_W'(QUEUE_DEPTH) |-> event_queue_full)
-  else $error("frame over the backlog limit with a full queue not dropped");
-  a_drop_refused: assert property (@(posedge clk) disable iff (!rst_n) event_queue_full |-> apply_join && !join_accept)
-  else $error("drop counted for a frame that was not refused");
+  a_drop_limit: assert property (@(posedge clk) disable iff (!rst_n)
+    event_queue_full |-> apply_backlog && arrive_op && backlog_count >= limit)
+  else $error("drop counted with %0d frames in the backlog and a limit of %0d", backlog_count, limit);
 
   // The backlog stays within its limit, unless the limit was lowered below the frames it holds
   a_backlog_rise: assert property (@(posedge clk) disable iff (!rst_n)
@@ -542,15 +520,22 @@ bind kgw_can_egress_channel kgw_can_egress_channel_chk u_channel_chk (
   .arrive_ide(arrive_frame.header.ide),
   .arrive_launch(arrive_frame.launch),
   .stage_valid({s4_valid_q, s3_valid_q, s2_valid_q, s1_valid_q}),
-  .stage_op({s4_op_q, s3_op_q, s2_op_q, s1_op_q}),
   .refused_cell(s4_frame_q.cells[0]),
+  .apply_backlog(apply_backlog),
   .apply_join(apply_join),
-  .join_accept(join_accept),
-  .reroute(reroute),
+  .arrive_op(s4_op_q == OP_ARRIVE),
+  .refill_go(refill_go),
+  .giveback_go(giveback_go),
   .exchange_open(u_backlog.exchange_open_q),
   .event_queue_full(event_queue_full),
   .queued(queued),
   .backlog_count(backlog_count),
+  .job_idle(u_backlog.job_state_q == 3'd0),
+  .slots_used(u_backlog.slots_used),
+  .key_count(key_count),
+  .pop_continues(!u_backlog.chain_ends),
+  .pop_launch(u_backlog.fetch_frame_q.launch),
+  .next_launch(u_backlog.fetch_successor_q.launch),
   .release_valid(release_valid),
   .release_ready(release_ready),
   .release_cell(release_cells[0]),

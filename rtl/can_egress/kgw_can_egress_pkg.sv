@@ -7,13 +7,14 @@ package kgw_can_egress_pkg;
   localparam int unsigned QUEUED_W = 6;
   localparam int unsigned FRAME_CELLS = 3;
   localparam int unsigned KEY_W = 30;
-  localparam int unsigned LIST_COUNT = 8;
-  localparam int unsigned LISTS_W = 4;
-  localparam int unsigned HASH_BUCKETS = 16;
-  localparam int unsigned HASH_W = 4;
   localparam int unsigned BACKLOG_W = 8;
   localparam logic [BACKLOG_W-1:0] BACKLOG_LIMIT_RESET = 8'd96;
-  localparam time_t EXCHANGE_LEAD_NS = 32'd4096;
+  localparam int unsigned SLOTS = 256;
+  localparam int unsigned SLOT_W = 8;
+  localparam int unsigned KEY_ENTRIES = 256;
+  localparam int unsigned KEY_INDEX_W = 8;
+  localparam int unsigned KEY_COUNT_W = 9;
+  localparam int unsigned GIVEBACK_MARGIN_NS = 256;
 
   // Register word offsets
   localparam logic [CSR_ADDR_W-1:0] REG_CONTROL = 10'h000;
@@ -38,14 +39,18 @@ package kgw_can_egress_pkg;
     frame_t frame;
   } entry_t;
 
-  // Backlog list, one per launch time
+  // Backlog chain of one key, kept per key entry
   typedef struct packed {
-    logic                 valid;
-    time_t                launch;
-    cell_t                head;
-    cell_t                tail;
-    logic [BACKLOG_W-1:0] count;
-  } list_t;
+    logic [SLOT_W-1:0] head;
+    logic [SLOT_W-1:0] tail;
+    time_t             last;
+  } chain_t;
+
+  // Next frame of a key's chain, kept per slot
+  typedef struct packed {
+    logic [SLOT_W-1:0] next;
+    time_t             launch;
+  } successor_t;
 
   // Channel operations
   typedef enum logic [1:0] {
@@ -60,11 +65,6 @@ package kgw_can_egress_pkg;
       return {id[28:18], 1'b1, id[17:0]};
     end
     return {id[10:0], 1'b0, 18'd0};
-  endfunction
-
-  // Filter bucket of a key
-  function automatic logic [HASH_W-1:0] key_hash(input logic [KEY_W-1:0] key);
-    return key[3:0] ^ key[7:4] ^ key[11:8] ^ key[15:12] ^ key[19:16] ^ key[23:20] ^ key[27:24] ^ {2'b00, key[29:28]};
   endfunction
 
   // Payload words of a frame

@@ -26,8 +26,11 @@ module kgw_can_egress_queue
   output cell_t [FRAME_CELLS-1:0]  release_cells,
   input  logic                     release_ready,
 
-  input  time_t                    earliest_launch,
+  input  time_t                    now_near,
+  input  logic                     root_valid,
+  input  time_t                    root_launch,
   output logic                     victim_found,
+  output logic                     victim_settled,
   output frame_t                   victim_frame,
   input  logic                     victim_take,
 
@@ -105,14 +108,18 @@ module kgw_can_egress_queue
   time_t previous_launch;
   logic previous_later;
 
-  logic [QUEUE_DEPTH-1:0] candidate_q;
-  logic candidate_fresh_q;
-  logic [QUEUE_DEPTH-1:0] candidate_next;
-  logic [QUEUE_DEPTH-1:0] below_victim_next;
+  logic [QUEUE_DEPTH-1:0] near_q;
+  logic [QUEUE_DEPTH-1:0] near_updated;
+  logic [QUEUE_DEPTH-1:0] near_next;
   logic [QUEUE_DEPTH-1:0] launch_reached;
+  logic [QUEUE_DEPTH-1:0] near_reached;
+  logic [QUEUE_DEPTH-1:0] last_of_key;
+  logic [QUEUE_DEPTH-1:0] qualify;
   logic [QUEUE_DEPTH-1:0] below_victim;
-  logic [QUEUE_DEPTH-1:0] victim_onehot;
+  logic [INDEX_W-1:0] victim_index;
+  logic victim_ready;
   logic shift_now;
+  logic insert_near;
 
   logic insert_due;
 
@@ -148,6 +155,7 @@ module kgw_can_egress_queue
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       launch_reached[i] = time_reached(now, frame_q[i].launch);
+      near_reached[i] = time_reached(now_near, frame_q[i].launch);
       keys[i] = id_key(frame_q[i].header.id, frame_q[i].header.ide);
     end
   end
@@ -232,45 +240,117 @@ module kgw_can_egress_queue
     probe_merged_launch = previous_later ? previous_launch : probe_launch;
   end
 
-  // Pick the give-back victim one clock ahead
-  // Without a shift, which clears candidate_fresh_q, an idle entry that is not due can change
-  // only by reaching its launch, and a launch reached now makes the entry due in the next clock.
-  // Excluding it here keeps the candidates exact, so the whole choice is registered.
+  // Find the entries that may be given back
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      candidate_next[i] = valid_q[i] && !chosen_q[i] && !retired_q[i] && !due_q[i]
-                          && !launch_reached[i]
-                          && !time_reached(earliest_launch, frame_q[i].launch)
-                          && (i == QUEUE_DEPTH - 1 || !valid_q[(i + 1) % QUEUE_DEPTH] || keys[(i + 1) % QUEUE_DEPTH] != keys[i]);
+      last_of_key[i] = i == QUEUE_DEPTH - 1 || !valid_q[(i + 1) % QUEUE_DEPTH] || keys[(i + 1) % QUEUE_DEPTH] != keys[i];
     end
+    qualify = valid_q & ~due_q & ~near_q & ~chosen_q & ~retired_q & last_of_key;
+  end
+
+  // Choose the latest launch in three registered rounds of four, then compare it with the root
+  // Qualifying entries are not near their launch, so their launches lie within half the time range and
+  // compare exactly. A shift restarts the rounds, because they name entries by position.
+  typedef struct packed {
+    logic              valid;
+    time_t             launch;
+    logic [INDEX_W-1:0] index;
+  } pick_t;
+
+  localparam int unsigned ROUND1 = (QUEUE_DEPTH + 3) / 4;
+  localparam int unsigned ROUND2 = (ROUND1 + 3) / 4;
+
+  function automatic pick_t latest_of_four(input pick_t [3:0] pick);
+    logic [3:0] wins;
+    pick_t result;
+    for (int m = 0; m < 4; m++) begin
+      wins[m] = pick[m].valid;
+      for (int o = 0; o < 4; o++) begin
+        if (o < m && pick[o].valid && !time_reached(pick[m].launch, pick[o].launch)) begin
+          wins[m] = 1'b0;
+        end
+        if (o > m && pick[o].valid && time_reached(pick[o].launch, pick[m].launch)) begin
+          wins[m] = 1'b0;
+        end
+      end
+    end
+    result = '0;
+    for (int m = 0; m < 4; m++) begin
+      if (wins[m]) begin
+        result = pick[m];
+      end
+    end
+    return result;
+  endfunction
+
+  pick_t [4*ROUND1-1:0] pick_entry;
+  pick_t [ROUND1-1:0] round1_q;
+  pick_t [ROUND2-1:0] round2_q;
+  pick_t [4*ROUND2-1:0] round1_padded;
+  pick_t [3:0] round2_padded;
+  pick_t round3_q;
+  logic round1_clean_q;
+  logic round2_clean_q;
+  logic round3_clean_q;
+  logic victim_clean_q;
+  logic victim_later_q;
+  logic root_seen_q;
+  logic [INDEX_W-1:0] victim_index_q;
+
+  always_comb begin
+    pick_entry = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      below_victim_next[i] = |(candidate_next >> (i + 1));
+      pick_entry[i] = '{valid: qualify[i], launch: frame_q[i].launch, index: INDEX_W'(i)};
     end
   end
 
+  assign round1_padded = (4 * ROUND2 * $bits(pick_t))'(round1_q);
+  assign round2_padded = (4 * $bits(pick_t))'(round2_q);
+
   always_ff @(posedge clk) begin
-    candidate_q <= candidate_next;
-    below_victim <= below_victim_next;
-    victim_onehot <= candidate_next & ~below_victim_next;
+    for (int g = 0; g < ROUND1; g++) begin
+      round1_q[g] <= latest_of_four(pick_entry[4*g +: 4]);
+    end
+    for (int g = 0; g < ROUND2; g++) begin
+      round2_q[g] <= latest_of_four(round1_padded[4*g +: 4]);
+    end
+    round3_q <= latest_of_four(round2_padded);
+    victim_later_q <= round3_q.valid && root_valid && !time_reached(root_launch, round3_q.launch);
+    victim_index_q <= round3_q.index;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      candidate_fresh_q <= 1'b0;
+      round1_clean_q <= 1'b0;
+      round2_clean_q <= 1'b0;
+      round3_clean_q <= 1'b0;
+      victim_clean_q <= 1'b0;
+      root_seen_q <= 1'b0;
     end else begin
-      candidate_fresh_q <= !shift_now;
+      root_seen_q <= root_valid;
+      round1_clean_q <= !shift_now;
+      round2_clean_q <= round1_clean_q && !shift_now;
+      round3_clean_q <= round2_clean_q && !shift_now;
+      victim_clean_q <= round3_clean_q && !shift_now;
     end
   end
 
-  // Take the highest-key candidate
+  // Check the choice again in the clock it is taken
+  // Nothing has shifted since it was made, so the entry is still the last of its key, and an entry
+  // that is not near its launch can be neither due nor offered.
+  assign victim_index = victim_index_q;
+  assign victim_ready = valid_q[victim_index] && !due_q[victim_index] && !near_q[victim_index]
+                        && !chosen_q[victim_index] && !retired_q[victim_index];
+  assign victim_settled = victim_clean_q && root_seen_q && root_valid;
+  assign victim_found = victim_settled && victim_later_q && victim_ready;
+  assign victim_frame = frame_q[victim_index];
+
   always_comb begin
-    victim_frame = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      victim_frame = victim_frame | ({$bits(frame_t){victim_onehot[i]}} & frame_q[i]);
+      below_victim[i] = INDEX_W'(i) < victim_index;
     end
   end
 
-  assign victim_found = candidate_fresh_q && (|candidate_q);
   assign remove_pending = !below_retired[QUEUE_DEPTH-1] && !release_valid_q;
   assign queued = queued_q;
 
@@ -285,7 +365,9 @@ module kgw_can_egress_queue
   // Update flags in place
   // Keep due once set, because the wrap-safe compare turns false again 2^31 ns after the launch.
   assign insert_due = time_reached(now, insert_frame.launch);
+  assign insert_near = time_reached(now_near, insert_frame.launch);
   assign due_updated = valid_q & (due_q | launch_reached);
+  assign near_updated = valid_q & (near_q | near_reached);
   assign retired_updated = retired_q | (chosen_q & {QUEUE_DEPTH{status_done_now}});
   always_comb begin
     chosen_updated = chosen_q & ~{QUEUE_DEPTH{status_done_now || status_abort_now}};
@@ -303,17 +385,21 @@ module kgw_can_egress_queue
   always_comb begin
     valid_next = valid_q;
     due_next = due_updated;
+    near_next = near_updated;
     chosen_next = chosen_updated;
     retired_next = retired_updated;
     if (insert_valid) begin
       valid_next = probe_below_q & valid_q | insert_here | move_up & {valid_q[QUEUE_DEPTH-2:0], 1'b0};
       due_next = probe_below_q & due_updated | insert_here & {QUEUE_DEPTH{insert_due}}
                  | move_up & {due_updated[QUEUE_DEPTH-2:0], 1'b0};
+      near_next = probe_below_q & near_updated | insert_here & {QUEUE_DEPTH{insert_near}}
+                  | move_up & {near_updated[QUEUE_DEPTH-2:0], 1'b0};
       chosen_next = probe_below_q & chosen_updated | move_up & {chosen_updated[QUEUE_DEPTH-2:0], 1'b0};
       retired_next = probe_below_q & retired_updated | move_up & {retired_updated[QUEUE_DEPTH-2:0], 1'b0};
     end else if (remove_go || victim_take) begin
       valid_next = keep & valid_q | ~keep & {1'b0, valid_q[QUEUE_DEPTH-1:1]};
       due_next = keep & due_updated | ~keep & {due_updated[QUEUE_DEPTH-1], due_updated[QUEUE_DEPTH-1:1]};
+      near_next = keep & near_updated | ~keep & {near_updated[QUEUE_DEPTH-1], near_updated[QUEUE_DEPTH-1:1]};
       chosen_next = keep & chosen_updated | ~keep & {chosen_updated[QUEUE_DEPTH-1], chosen_updated[QUEUE_DEPTH-1:1]};
       retired_next = keep & retired_updated | ~keep & {retired_updated[QUEUE_DEPTH-1], retired_updated[QUEUE_DEPTH-1:1]};
     end
@@ -324,12 +410,14 @@ module kgw_can_egress_queue
     if (!rst_n) begin
       valid_q <= '0;
       due_q <= '0;
+      near_q <= '0;
       chosen_q <= '0;
       retired_q <= '0;
       queued_q <= '0;
     end else begin
       valid_q <= valid_next;
       due_q <= due_next;
+      near_q <= near_next;
       chosen_q <= chosen_next;
       retired_q <= retired_next;
       queued_q <= queued_q + QUEUED_W'(insert_valid) - QUEUED_W'(remove_go || victim_take);
