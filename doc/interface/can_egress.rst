@@ -45,8 +45,8 @@ Ports
      - One packet per record, head descriptor ``desc_can_egress_t``
    * - ``buffer``
      - ``kgw_buf_if.client``
-     - Cell reads, link writes, link reads and frees. The unit allocates and
-       writes no cell
+     - Cell reads and frees. The unit allocates and writes no cell, and its
+       link requests are tied low
    * - ``can_tx_*``
      - out/in
      - One transmit handover per channel, described below
@@ -387,14 +387,25 @@ Verification
 
 A checker, ``kgw_can_egress_chk``, is bound into every instance. It keeps its
 own bitmap of the cells that the unit holds, from the flits it accepts to the
-frees, and reports a cell that arrives twice, a free, read or link access of a
-cell that the unit does not hold, and a request that changes before it is
-taken. It checks that each queue stays sorted by key with non-decreasing
-launch times among equal keys, that each channel's backlog chains hold non-decreasing
-launch times and match the backlog count, that no header beat is offered while a frame sits
-in the controller, and that each accepted header beat carries the next tag.
-It also checks that the backlog count exceeds ``BACKLOG_LIMIT`` only after
-the limit was lowered below it, and never rises while it does.
+frees, and reports a cell that arrives twice, a free or read of a cell that
+the unit does not hold, any link request, and a request that changes before
+it is taken. It checks that each queue stays sorted by key with
+non-decreasing launch times among equal keys, that no header beat is offered
+while a frame sits in the controller, and that each accepted header beat
+carries the next tag. An entry given back must be the last queued entry of
+its key, neither due, within 256 ns of its launch nor offered or held, must
+launch after the backlog's first frame, and must have the latest launch of the
+qualifying entries.
+
+A second checker is bound into every channel. It follows each frame from its
+arrival to its release or drop and checks that frames of one key leave in
+arrival order. Between backlog operations, the slots in use must equal the
+backlog's frames and the keys in the backlog must be no more than its frames.
+Launch times must not fall from a chain's first frame to the next, a refill
+must find a free queue entry, an exchange must find a full one, and a frame
+must join only below ``BACKLOG_LIMIT`` and be dropped only at it. The backlog
+count may exceed ``BACKLOG_LIMIT`` only after the limit was lowered below it,
+and it never rises while it does.
 
 The unit testbench (``dv/unit/can_egress``) predicts every handover from its
 own model of this chapter. It checks payloads and cell frees against the
@@ -467,3 +478,32 @@ statistics count and ``LATE_COUNT``.
        seeds)
 
 ``python3 dv/run_tests.py --only can_egress/`` runs them.
+
+A channel timing testbench (``dv/unit/can_egress_timing``) drives one channel
+with frames without data at 3 ns a clock and measures the figures of "Refill
+and exchange" against their bounds. ``python3 dv/run_tests.py --only
+can_egress_timing/`` runs it.
+
+.. list-table:: Channel clock figures
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Measured
+     - Bound
+   * - ``join``
+     - Frame taken to the end of its join, new key / key in the backlog
+     - 15 / 7 clocks
+     - 15
+   * - ``refill``
+     - Queue entry freed to the read-ahead frame queued
+     - 6 clocks
+     - 6
+   * - ``refill``
+     - Queue entry freed to the next first frame ready, and refills in a row
+     - 14 clocks
+     - 16
+   * - ``exchange``
+     - Condition first holding to the backlog frame queued
+     - 26 clocks
+     - 40

@@ -281,12 +281,13 @@ module tb;
     send(11'd31, far + 32'd100000);
     settle();
     for (int k = 0; k < 16; k++) begin
+      // The condition holds once the frame's join has set its key's leaf and the tree has settled
       send(11'h200 + 11'(k), now + 32'd2000000 - 32'(1000 * k));
       held_cycle = -1;
       while (!(u_dut.apply_queue && u_dut.s4_op_q == OP_REFILL)) begin
         @(posedge clk);
-        if (held_cycle < 0 && u_dut.ready_valid && queued == 6'(QUEUE_DEPTH) && u_dut.pipe_empty
-            && u_dut.ready_frame.header.id[10:0] == 11'h200 + 11'(k)) begin
+        if (held_cycle < 0 && u_dut.u_backlog.job_state_q == 3'd0 && u_dut.u_backlog.settled
+            && backlog_count == 8'(k + 2)) begin
           held_cycle = cycle;
         end
       end
