@@ -2,15 +2,39 @@
 
 module tb;
   import kgw_pkg::*;
-  import kgw_can_egress_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int TIME_PER_CLOCK = 3;
+
+  // Queue, key and registers
+  localparam int QUEUE_DEPTH = 32;
+  localparam int KEY_W = 30;
+  localparam int BACKLOG_LIMIT_RESET = 96;
+  localparam int REG_CONTROL = 'h000;
+  localparam int REG_LATE_COUNT = 'h001;
+  localparam int REG_BACKLOG_LIMIT_BASE = 'h008;
+  localparam int REG_CHANNEL_STATUS_BASE = 'h010;
+
+  // Clock figures of the backlog
+  localparam int EXCHANGE_MARGIN_NS = 256;
+  localparam int IDLE_INTAKE_CLOCKS = 7;
+  localparam int JOIN_CLOCKS = 15;
+  localparam int REFILL_CLOCKS = 6;
+  localparam int EXCHANGE_CLOCKS = 40;
+  localparam int OPERATION_CLOCKS = 40;
+  localparam int LATE_JOIN_CLOCKS = 95;
+
+  // A channel that held more frames than its queue within this many clocks may still be sorting
+  // them. It covers a run of 32 exchanges of 40 clocks, and a frame that waits in the shared intake
+  // behind such a run on another channel.
   localparam longint CROWD_CLOCKS = 3000;
 
   // The shared intake holds a frame while its channel's pipeline serves earlier frames, four clocks
   // each, so a frame can reach its queue well after the seven clocks of an idle intake.
   localparam longint INTAKE_CLOCKS = 32;
+
+  // An offer in the clock after a status reaches the controller model two clocks after it drove the status
+  localparam longint FREE_CLOCKS = 2;
 
   typedef struct {
     int          channel;
@@ -28,8 +52,13 @@ module tb;
     bit          dropped;
     bit          in_controller;
     bit          late;
-    bit          uncertain;
     bit          reached;
+    bit          drop_expected;
+    bit          prompt;
+    longint      due_cycle;
+    longint      finished_cycle;
+    longint      offer_cycle;
+    longint      left_controller_cycle;
   } model_frame_t;
 
   logic clk;
@@ -170,12 +199,23 @@ module tb;
   int delivered_total;
   cell_t link_ram[NUM_CELLS];
   longint crowded_cycle[NUM_CAN];
+  longint any_crowded_cycle;
   int held_count[NUM_CAN];
   int handovers[NUM_CAN][$];
   bit handover_done[NUM_CAN][$];
 
+  // Queue key {base, IDE, extension}
   function automatic logic [KEY_W-1:0] key_of(input can_header_t header);
-    return id_key(header.id, header.ide);
+    if (header.ide) return {header.id[28:18], 1'b1, header.id[17:0]};
+    return {header.id[10:0], 1'b0, 18'd0};
+  endfunction
+
+  function automatic int payload_beats(input logic [DLC_W-1:0] dlc, input logic fdf);
+    return (int'(dlc_to_bytes(dlc, fdf)) + 3) / 4;
+  endfunction
+
+  function automatic bit is_held(input int serial);
+    return frames[serial].arrived && !frames[serial].dropped && !frames[serial].delivered;
   endfunction
 
   // Build a frame and its cells, and queue it for sending
@@ -223,47 +263,41 @@ module tb;
     frame.dropped = 0;
     frame.in_controller = 0;
     frame.late = 0;
-    frame.uncertain = 0;
     frame.reached = 0;
+    frame.drop_expected = 0;
+    frame.prompt = 0;
+    frame.due_cycle = -1;
+    frame.finished_cycle = -1;
+    frame.offer_cycle = -1;
+    frame.left_controller_cycle = -1000;
     frames.push_back(frame);
     send_queue[local_forward ? VC_BEST_EFFORT : VC_SCHEDULED].push_back(serial);
     return serial;
   endfunction
 
   // Apply the same-key launch rule when the tail is accepted
-  // The model keeps the launch as a lower bound, because the backlog's hash rule can only delay a
-  // frame.
+  // A frame takes the later of its own launch and that of the last frame of its key that the
+  // channel holds. A frame that the test expects to be dropped leaves the model at once.
   function automatic void frame_arrived(input int serial);
-    time_t previous;
-    bit found;
-    bit later_same_hash;
-    int held;
-    found = 0;
-    later_same_hash = 0;
-    held = 0;
-    for (int i = serial - 1; i >= 0; i--) begin
-      if (frames[i].arrived && !frames[i].dropped && !frames[i].delivered && frames[i].channel == frames[serial].channel) begin
-        held++;
-        if (!found && key_of(frames[i].header) == key_of(frames[serial].header)) begin
-          previous = frames[i].launch;
-          found = 1;
-        end
-        if (key_hash(key_of(frames[i].header)) == key_hash(key_of(frames[serial].header))) begin
-          later_same_hash = later_same_hash || !time_reached(frames[serial].local_forward ? now : frames[serial].own_launch, frames[i].launch);
-        end
-      end
-    end
+    frames[serial].arrived = 1;
+    frames[serial].tail_cycle = cycle;
     if (frames[serial].local_forward) begin
       frames[serial].own_launch = now;
       frames[serial].launch = now;
     end
-    if (found && !time_reached(frames[serial].launch, previous)) begin
-      frames[serial].launch = previous;
-    end
     frames[serial].late = !frames[serial].local_forward && time_reached(now, frames[serial].own_launch);
-    frames[serial].arrived = 1;
-    frames[serial].tail_cycle = cycle;
-    frames[serial].uncertain = (held >= QUEUE_DEPTH || cycle - crowded_cycle[frames[serial].channel] < CROWD_CLOCKS) && later_same_hash;
+    if (frames[serial].drop_expected) begin
+      frames[serial].dropped = 1;
+      frames[serial].finished_cycle = cycle;
+      return;
+    end
+    for (int i = serial - 1; i >= 0; i--) begin
+      if (is_held(i) && frames[i].channel == frames[serial].channel &&
+          key_of(frames[i].header) == key_of(frames[serial].header)) begin
+        if (!time_reached(frames[serial].launch, frames[i].launch)) frames[serial].launch = frames[i].launch;
+        break;
+      end
+    end
     held_count[frames[serial].channel]++;
   endfunction
 
@@ -271,20 +305,25 @@ module tb;
   function automatic void mark_dropped(input int serial);
     if (!frames[serial].dropped && frames[serial].arrived) held_count[frames[serial].channel]--;
     frames[serial].dropped = 1;
+    frames[serial].finished_cycle = cycle;
   endfunction
 
   // Remember when a channel last held more frames than its queue
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CAN; c++) begin
-      if (held_count[c] > QUEUE_DEPTH) crowded_cycle[c] = cycle;
+      if (held_count[c] > QUEUE_DEPTH) begin
+        crowded_cycle[c] = cycle;
+        any_crowded_cycle = cycle;
+      end
     end
   end
 
   // Keep each held frame's launch as reached once the count has passed it, whatever the wait
   always @(posedge clk) begin
     foreach (frames[i]) begin
-      if (frames[i].arrived && !frames[i].delivered && !frames[i].dropped && time_reached(now_history[1], frames[i].launch)) begin
+      if (!frames[i].reached && is_held(i) && time_reached(now_history[1], frames[i].launch)) begin
         frames[i].reached = 1;
+        frames[i].due_cycle = cycle;
       end
     end
   end
@@ -412,8 +451,7 @@ module tb;
   end
 
   // Controller models
-  int offer_cycle[NUM_CAN];
-  longint header_cycle[NUM_CAN][$];
+  longint status_cycle[NUM_CAN];
   int latency_worst;
   int latency_checked;
   bit check_latency;
@@ -490,8 +528,10 @@ module tb;
             can_tx_status_valid[c] <= 1'b1;
             can_tx_status_tag[c] <= tag;
             can_tx_status_done[c] <= !abort;
+            status_cycle[c] = cycle;
             if (serial >= 0) begin
               frames[serial].in_controller = 0;
+              frames[serial].left_controller_cycle = cycle;
               handovers[c].push_back(serial);
               handover_done[c].push_back(!abort);
               if (abort) begin
@@ -500,6 +540,7 @@ module tb;
                 check_order(serial);
                 if (frames[serial].delivered) fail($sformatf("channel %0d frame %0d: sent twice", c, serial));
                 frames[serial].delivered = 1;
+                frames[serial].finished_cycle = cycle;
                 held_count[c]--;
                 delivered_total++;
               end
@@ -528,8 +569,7 @@ module tb;
       found = int'(first_word);
     end else if (!has_data) begin
       foreach (frames[i]) begin
-        if (found < 0 && frames[i].channel == channel && frames[i].arrived && !frames[i].delivered && !frames[i].dropped &&
-            frames[i].beats == 0 && frames[i].header == header) begin
+        if (found < 0 && frames[i].channel == channel && is_held(i) && frames[i].beats == 0 && frames[i].header == header) begin
           found = i;
         end
       end
@@ -541,26 +581,70 @@ module tb;
     if (frames[found].header != header) begin
       fail($sformatf("channel %0d frame %0d: header %p, expected %p", channel, found, header, frames[found].header));
     end
-    if (!frames[found].arrived || frames[found].delivered || frames[found].dropped) begin
+    if (!is_held(found)) begin
       fail($sformatf("channel %0d frame %0d: handed over when not held", channel, found));
     end
+    check_key_first(found, "handed over");
     frames[found].in_controller = 1;
     checked++;
     return found;
   endfunction
 
+  // No earlier frame of the key may still be held when a frame is offered or handed over
+  function automatic void check_key_first(input int serial, input string what);
+    for (int i = 0; i < serial; i++) begin
+      if (frames[i].channel == frames[serial].channel && is_held(i) && key_of(frames[i].header) == key_of(frames[serial].header)) begin
+        fail($sformatf("channel %0d: frame %0d %s before earlier frame %0d of its key", frames[serial].channel, serial, what, i));
+        break;
+      end
+    end
+  endfunction
+
   // A frame finishes only after every earlier frame with its ID on its channel
   function automatic void check_order(input int serial);
     for (int i = 0; i < serial; i++) begin
-      if (frames[i].channel == frames[serial].channel && frames[i].arrived && !frames[i].dropped && !frames[i].delivered &&
-          key_of(frames[i].header) == key_of(frames[serial].header)) begin
+      if (frames[i].channel == frames[serial].channel && is_held(i) && key_of(frames[i].header) == key_of(frames[serial].header)) begin
         fail($sformatf("channel %0d: frame %0d done before earlier same-ID frame %0d", frames[serial].channel, serial, i));
         break;
       end
     end
   endfunction
 
-  // The offer is due, and no lower ID has been due and held for two clocks
+  // Decide whether a due frame is surely in its queue
+  // On a channel that has held no more than 32 frames for a while, every frame is queued once the
+  // intake has taken it. Otherwise, a frame still in the backlog once the exchanges are done leaves
+  // 32 queued entries, each due, within the exchange margin of the count, no later than the frame
+  // itself, or in the controller. Fewer such frames in the window mean that the frame is queued.
+  function automatic bit surely_queued(input int serial);
+    int channel;
+    int ahead;
+    time_t bound;
+    channel = frames[serial].channel;
+    if (cycle - crowded_cycle[channel] > CROWD_CLOCKS) begin
+      if (cycle - any_crowded_cycle > CROWD_CLOCKS) return cycle - frames[serial].tail_cycle > INTAKE_CLOCKS + 4;
+      return cycle - frames[serial].tail_cycle > CROWD_CLOCKS;
+    end
+    if (cycle - frames[serial].tail_cycle <= CROWD_CLOCKS) return 0;
+    bound = now + EXCHANGE_MARGIN_NS + TIME_PER_CLOCK;
+    if (!time_reached(bound, frames[serial].launch)) bound = frames[serial].launch;
+    ahead = 0;
+    foreach (frames[i]) begin
+      if (i != serial && frames[i].channel == channel && frames[i].arrived && !frames[i].dropped &&
+          (!frames[i].delivered || cycle - frames[i].finished_cycle <= CROWD_CLOCKS) && time_reached(bound, frames[i].launch)) begin
+        ahead++;
+      end
+    end
+    return ahead < QUEUE_DEPTH;
+  endfunction
+
+  function automatic bit first_of_key(input int serial);
+    for (int i = 0; i < serial; i++) begin
+      if (frames[i].channel == frames[serial].channel && is_held(i) && key_of(frames[i].header) == key_of(frames[serial].header)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // The offer is due, comes after the earlier frames of its key, and no lower key was eligible and queued
   function automatic void check_offer(input int channel);
     can_header_t header;
     int candidate;
@@ -568,8 +652,7 @@ module tb;
                esi: can_tx_esi[channel], dlc: can_tx_dlc[channel]};
     candidate = -1;
     foreach (frames[i]) begin
-      if (candidate < 0 && frames[i].channel == channel && frames[i].arrived && !frames[i].delivered && !frames[i].dropped &&
-          !frames[i].in_controller && frames[i].header == header) begin
+      if (candidate < 0 && frames[i].channel == channel && is_held(i) && !frames[i].in_controller && frames[i].header == header) begin
         candidate = i;
       end
     end
@@ -577,25 +660,31 @@ module tb;
       fail($sformatf("channel %0d: offer of ID %h matches no held frame", channel, header.id));
       return;
     end
+    if (frames[candidate].offer_cycle < 0) frames[candidate].offer_cycle = cycle;
+    check_key_first(candidate, "offered");
     if (!frames[candidate].reached && !time_reached(now_history[1], frames[candidate].launch)) begin
       fail($sformatf("channel %0d frame %0d: offered at %0d before its launch %0d", channel, candidate, now, frames[candidate].launch));
     end
     foreach (frames[i]) begin
-      if (frames[i].channel == channel && frames[i].arrived && !frames[i].delivered && !frames[i].dropped && !frames[i].in_controller &&
-          !frames[i].uncertain && cycle - crowded_cycle[channel] > CROWD_CLOCKS &&
-          cycle - frames[i].tail_cycle > INTAKE_CLOCKS && time_reached(now_history[2], frames[i].launch) &&
-          key_of(frames[i].header) < key_of(header)) begin
-        fail($sformatf("channel %0d: offered ID %h while lower ID %h (frame %0d) was due", channel, header.id, frames[i].header.id, i));
+      if (frames[i].channel == channel && is_held(i) && !frames[i].in_controller && cycle - frames[i].left_controller_cycle > 2 &&
+          frames[i].reached && cycle - frames[i].due_cycle > 1 && key_of(frames[i].header) < key_of(header) &&
+          first_of_key(i) && surely_queued(i)) begin
+        fail($sformatf("channel %0d: offered ID %h while lower ID %h (frame %0d) was due and queued", channel, header.id, frames[i].header.id, i));
         break;
       end
     end
-    if (check_latency && !frames[candidate].late && !frames[candidate].uncertain) begin
+    if ((check_latency || frames[candidate].prompt) && !frames[candidate].late) begin
       int latency;
       latency = time_reached(now_history[3], frames[candidate].launch) ? 3 :
                 time_reached(now_history[2], frames[candidate].launch) ? 2 :
                 time_reached(now_history[1], frames[candidate].launch) ? 1 : 0;
-      if (latency > 1) begin
-        fail($sformatf("channel %0d frame %0d: offered %0d clocks after its launch", channel, candidate, latency));
+      if (latency > 1 && !(frames[candidate].prompt && cycle - status_cycle[channel] <= FREE_CLOCKS)) begin
+        if (frames[candidate].prompt && !check_latency) begin
+          fail($sformatf("channel %0d frame %0d: offered %0d clocks after its launch and %0d after the controller's last status",
+                         channel, candidate, latency, cycle - status_cycle[channel]));
+        end else begin
+          fail($sformatf("channel %0d frame %0d: offered %0d clocks after its launch", channel, candidate, latency));
+        end
       end
       if (latency > latency_worst) latency_worst = latency;
       latency_checked++;
@@ -630,46 +719,31 @@ module tb;
     if (error) fail($sformatf("read of register %h refused", offset));
   endtask
 
-  // Status poller, one read of a channel's status in every other clock
+  // Status poller, one read of a channel's status after another
   bit poll_status;
   int poll_channel;
-  int backlog_peak;
-  int poll_samples;
-  int poll_over;
-  int poll_excursions;
-  int poll_limit;
-  bit poll_was_over;
+  longint poll_cycle[$];
+  logic [31:0] poll_value[$];
 
   initial poll_status = 0;
 
   always @(posedge clk) begin
     if (poll_status) begin
       if (csr.resp_valid) begin
-        int backlog;
-        backlog = int'(csr.resp_rdata[23:16]);
-        poll_samples++;
-        if (backlog > backlog_peak) backlog_peak = backlog;
-        if (backlog > poll_limit) begin
-          poll_over++;
-          if (!poll_was_over) poll_excursions++;
-        end
-        poll_was_over = backlog > poll_limit;
+        poll_cycle.push_back(cycle);
+        poll_value.push_back(csr.resp_rdata);
       end
       csr.req_valid <= 1'b1;
       csr.req_write <= 1'b0;
-      csr.req_addr <= REG_CHANNEL_STATUS_BASE + CSR_ADDR_W'(poll_channel);
+      csr.req_addr <= CSR_ADDR_W'(REG_CHANNEL_STATUS_BASE + poll_channel);
       csr.req_wdata <= '0;
     end
   end
 
-  task automatic start_polling(input int channel, input int limit);
+  task automatic start_polling(input int channel);
     poll_channel = channel;
-    poll_limit = limit;
-    backlog_peak = 0;
-    poll_samples = 0;
-    poll_over = 0;
-    poll_excursions = 0;
-    poll_was_over = 0;
+    poll_cycle.delete();
+    poll_value.delete();
     poll_status = 1;
   endtask
 
@@ -679,6 +753,56 @@ module tb;
     @(posedge clk);
     csr.req_valid <= 1'b0;
     repeat (3) @(posedge clk);
+  endtask
+
+  // Check the polled backlog count against a limit and for steps larger than the clocks between samples
+  // Each channel serves one operation at a time and each changes the count by at most one.
+  task automatic check_polled_count(input int limit, output int peak);
+    int previous;
+    peak = 0;
+    previous = -1;
+    foreach (poll_value[k]) begin
+      int backlog;
+      backlog = int'(poll_value[k][23:16]);
+      if (backlog > peak) peak = backlog;
+      if (backlog > limit) fail($sformatf("[%0d] backlog count %0d over the limit of %0d", poll_cycle[k], backlog, limit));
+      if (k > 0 && (backlog - previous > poll_cycle[k] - poll_cycle[k-1] || previous - backlog > poll_cycle[k] - poll_cycle[k-1])) begin
+        fail($sformatf("[%0d] backlog count went from %0d to %0d in %0d clocks", poll_cycle[k], previous, backlog,
+                       poll_cycle[k] - poll_cycle[k-1]));
+      end
+      previous = backlog;
+    end
+  endtask
+
+  task automatic read_channel_status(input int channel, output int queued, output int backlog, output int keys);
+    logic [31:0] status;
+    csr_read(REG_CHANNEL_STATUS_BASE + channel, status);
+    queued = int'(status[5:0]);
+    backlog = int'(status[23:16]);
+    keys = int'(status[31:24]);
+  endtask
+
+  // Compare queued entries, backlog frames and backlog keys with the model's figures
+  task automatic check_channel_status(input int channel, input int queued, input int backlog, input int keys, input string when);
+    int read_queued;
+    int read_backlog;
+    int read_keys;
+    read_channel_status(channel, read_queued, read_backlog, read_keys);
+    $display("[%0d] channel %0d %s: %0d queued, %0d backlog frames of %0d keys", cycle, channel, when, read_queued, read_backlog, read_keys);
+    if (read_queued != queued || read_backlog != backlog || read_keys != keys) begin
+      fail($sformatf("channel %0d %s: %0d queued, %0d backlog frames of %0d keys, expected %0d, %0d and %0d", channel, when,
+                     read_queued, read_backlog, read_keys, queued, backlog, keys));
+    end
+  endtask
+
+  // Clocks within which a channel finishes an operation under way, the joins of the frames in its intake and
+  // the exchanges they start
+  function automatic int settle_clocks(input int joins, input int exchanges);
+    return IDLE_INTAKE_CLOCKS + OPERATION_CLOCKS + joins * JOIN_CLOCKS + exchanges * EXCHANGE_CLOCKS;
+  endfunction
+
+  task automatic wait_arrived(input int serial);
+    while (!frames[serial].arrived) @(posedge clk);
   endtask
 
   task automatic do_reset();
@@ -728,7 +852,7 @@ module tb;
     end
     foreach (frames[i]) begin
       if (frames[i].dropped) drops[frames[i].channel]++;
-      else if (frames[i].late) late[frames[i].channel]++;
+      if (frames[i].late) late[frames[i].channel]++;
       if (frames[i].delivered) out[frames[i].channel]++;
       if (all_delivered && !frames[i].delivered && !frames[i].dropped) fail($sformatf("frame %0d never delivered", i));
     end
@@ -742,7 +866,7 @@ module tb;
       if (stat_count[c][STAT_ABORTS] != expected_aborts[c]) fail($sformatf("channel %0d: %0d aborts counted, expected %0d", c, stat_count[c][STAT_ABORTS], expected_aborts[c]));
       if (stat_count[c][STAT_STALE_STATUS] != expected_stale[c]) fail($sformatf("channel %0d: %0d stale statuses counted, expected %0d", c, stat_count[c][STAT_STALE_STATUS], expected_stale[c]));
     end
-    csr_read(int'(REG_LATE_COUNT), late_register);
+    csr_read(REG_LATE_COUNT, late_register);
     if (late_register != 32'(late[0] + late[1] + late[2] + late[3] + late[4] + late[5])) fail($sformatf("LATE_COUNT reads %0d", late_register));
   endtask
 
@@ -761,8 +885,10 @@ module tb;
       expected_stale[c] = 0;
     end
     delivered_total = 0;
+    any_crowded_cycle = -CROWD_CLOCKS - 1;
     foreach (held_count[c]) begin
       held_count[c] = 0;
+      status_cycle[c] = -1000;
       crowded_cycle[c] = -CROWD_CLOCKS - 1;
       handovers[c].delete();
       handover_done[c].delete();

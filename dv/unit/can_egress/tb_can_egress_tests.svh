@@ -64,7 +64,6 @@
 
   // Forty frames at 4 ms fill the queue, a higher ID at 0.6 ms must still leave on time
   task automatic test_case5();
-    logic [31:0] status;
     int late_one;
     int waited;
     time_t offered_at;
@@ -86,12 +85,11 @@
     end
     wait_delivered(1, 10000);
     if (!frames[late_one].delivered) fail("the 0.6 ms frame was not the one delivered");
-    repeat (10) @(posedge clk);
-    csr_read(int'(REG_CHANNEL_STATUS_BASE) + 1, status);
-    if (status[5:0] != 6'd32 || status[23:16] != 8'd8) begin
-      fail($sformatf("channel 1 holds %0d queued and %0d backlog frames, expected 32 and 8", status[5:0], status[23:16]));
-    end
-    $display("0.6 ms frame offered at %0d ns, 32 frames queued and 8 in the backlog", offered_at);
+    $display("0.6 ms frame offered at %0d ns", offered_at);
+
+    // Expect the refill of its entry, leaving 8 frames of 8 keys in the backlog
+    repeat (REFILL_CLOCKS + 4) @(posedge clk);
+    check_channel_status(1, QUEUE_DEPTH, 8, 8, "after the 0.6 ms frame");
   endtask
 
   // A lower ID due while a frame sits in the controller raises the abort request
@@ -142,7 +140,7 @@
     rst_n <= 1'b1;
     csr.req_valid <= 1'b1;
     csr.req_write <= 1'b0;
-    csr.req_addr <= REG_CONTROL;
+    csr.req_addr <= CSR_ADDR_W'(REG_CONTROL);
     @(posedge clk);
     while (!(csr.req_valid && csr.req_ready)) begin
       if (csr.req_ready) fail("register request not taken");
@@ -167,14 +165,16 @@
 
   // Frames over the backlog limit are dropped, counted and their cells freed
   task automatic test_backlog_limit();
+    int last;
     csr_write(int'(REG_BACKLOG_LIMIT_BASE) + 4, 32'd4);
     for (int i = 0; i < QUEUE_DEPTH + 7; i++) begin
-      void'(make_frame(4, 29'(100 + i), 1'b0, 1'b1, 4'd15, now + 30000, 0));
+      last = make_frame(4, 29'(100 + i), 1'b0, 1'b1, 4'd15, now + 30000, 0);
+      frames[last].drop_expected = i >= QUEUE_DEPTH + 4;
     end
-    while (held_count[4] < QUEUE_DEPTH + 7) @(posedge clk);
-    repeat (50) @(posedge clk);
+    wait_arrived(last);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
     $display("[%0d] %0d frames sent to channel 4 with a backlog limit of 4", cycle, QUEUE_DEPTH + 7);
-    for (int i = QUEUE_DEPTH + 4; i < QUEUE_DEPTH + 7; i++) mark_dropped(i);
+    check_channel_status(4, QUEUE_DEPTH, 4, 4, "at the limit");
     if (stat_count[4][32'(DROP_TX_QUEUE_FULL)] != 3) fail($sformatf("%0d queue-full drops, expected 3", stat_count[4][32'(DROP_TX_QUEUE_FULL)]));
     foreach (frames[i]) begin
       if (frames[i].dropped) begin
@@ -231,44 +231,77 @@
     final_checks(1);
   endtask
 
-  // Predict the order of a burst of one channel
-  // ID order holds among the 32 queued entries only. Backlog frames enter in arrival order, and each
-  // refill lands after the pick that follows its free entry.
-  task automatic check_burst_order(input int channel, input int first, input int count);
+  // Compare a channel's handovers with the order rule, for frames of one launch that arrived before it
+  // The first 32 arrivals fill the queue and the rest wait in the backlog's chains. A refill may bring
+  // the first frame of any chain, so each refill stays open until a handover shows which frame it
+  // was. A refill lands after the pick that follows its free entry.
+  task automatic check_handover_order(input int channel, input int first, input int count);
     int queue[$];
     int backlog[$];
-    bit deferred;
+    int open_refills;
+    bit pending;
     int mismatches;
     for (int i = first; i < first + count; i++) begin
+      if (frames[i].launch != frames[first].launch) fail($sformatf("frame %0d of the burst has another launch", i));
       if (i - first < QUEUE_DEPTH) queue.push_back(i);
       else backlog.push_back(i);
     end
-    deferred = 0;
+    open_refills = 0;
+    pending = 0;
     mismatches = 0;
     foreach (handovers[channel][k]) begin
+      int serial;
       int best;
-      best = 0;
+      bit matched;
+      serial = handovers[channel][k];
+      best = -1;
       foreach (queue[q]) begin
-        if (key_of(frames[queue[q]].header) < key_of(frames[queue[best]].header)) best = q;
+        if (best < 0 || key_of(frames[queue[q]].header) < key_of(frames[queue[best]].header)) best = q;
       end
-      if (queue.size() == 0 || handovers[channel][k] != queue[best]) begin
+
+      // Take the lowest queued key, or the first frame of a chain behind an open refill if its key is lower
+      matched = best >= 0 && queue[best] == serial;
+      if (!matched && open_refills > 0) begin
+        foreach (backlog[b]) begin
+          if (backlog[b] == serial) begin
+            matched = best < 0 || key_of(frames[serial].header) < key_of(frames[queue[best]].header);
+            for (int e = 0; e < b; e++) if (key_of(frames[backlog[e]].header) == key_of(frames[serial].header)) matched = 0;
+            if (matched) begin
+              backlog.delete(b);
+              queue.push_back(serial);
+              open_refills--;
+            end
+            break;
+          end
+        end
+      end
+      if (!matched) begin
         mismatches++;
-        if (mismatches <= 5) fail($sformatf("channel %0d handover %0d: frame %0d, expected %0d", channel, k, handovers[channel][k],
-                                            queue.size() == 0 ? -1 : queue[best]));
+        if (mismatches <= 5) fail($sformatf("channel %0d handover %0d: frame %0d, expected frame %0d or a lower key from %0d open refills",
+                                            channel, k, serial, best < 0 ? -1 : queue[best], open_refills));
+        foreach (backlog[b]) begin
+          if (backlog[b] == serial) begin
+            backlog.delete(b);
+            queue.push_back(serial);
+            break;
+          end
+        end
       end
-      if (deferred && backlog.size() > 0) queue.push_back(backlog.pop_front());
-      deferred = 0;
+
+      // The refill of the previous free entry competes from here on
+      if (pending) open_refills++;
+      pending = 0;
       if (handover_done[channel][k]) begin
         foreach (queue[q]) begin
-          if (queue[q] == handovers[channel][k]) begin
+          if (queue[q] == serial) begin
             queue.delete(q);
             break;
           end
         end
-        deferred = backlog.size() > 0;
+        pending = backlog.size() > open_refills;
       end
     end
-    $display("channel %0d: %0d handovers compared with the burst model, %0d mismatches", channel, handovers[channel].size(), mismatches);
+    $display("channel %0d: %0d handovers compared with the order rule, %0d mismatches", channel, handovers[channel].size(), mismatches);
   endtask
 
   // A container of 123 records for one channel, all due at once
@@ -283,7 +316,7 @@
     end
     $display("[%0d] 123 frames for channel 1 launching at %0d", cycle, launch);
     wait_delivered(123, 200000);
-    check_burst_order(1, 0, 123);
+    check_handover_order(1, 0, 123);
     final_checks(1);
   endtask
 
@@ -299,7 +332,7 @@
       void'(make_frame(1, 29'($urandom_range(0, 47)), 1'($urandom_range(0, 3) == 0), 1'b1, 4'($urandom_range(0, 15)), launch, 0));
     end
     wait_delivered(123, 300000);
-    check_burst_order(1, 0, 123);
+    check_handover_order(1, 0, 123);
     $display("%0d aborts, %0d stale statuses", stat_count[1][STAT_ABORTS], stat_count[1][STAT_STALE_STATUS]);
     if (expected_aborts[1] == 0) fail("no frame was aborted");
     final_checks(1);
@@ -365,12 +398,14 @@
     same.push_back(make_frame(3, 29'h050, 1'b0, 1'b0, 4'd6, 32'd0, 1));
     while (!frames[same[2]].arrived) @(posedge clk);
     same.push_back(make_frame(3, 29'h050, 1'b0, 1'b0, 4'd7, early_launch, 0));
+
+    // Each frame of the ID is exchanged into the queue long before its launch
+    foreach (same[k]) frames[same[k]].prompt = 1;
     waited = 0;
     while (!frames[same[0]].in_controller && waited < 20000) begin
       @(posedge clk);
       waited++;
     end
-    // The filter may delay the ID to the container's launch, so only the lower bound is checked here
     if (frames[same[0]].in_controller && !time_reached(now, late_launch)) begin
       fail($sformatf("first frame of ID 0x050 offered at %0d, before its launch %0d", now, late_launch));
     end
@@ -404,7 +439,7 @@
     rst_n <= 1'b1;
     csr.req_valid <= 1'b1;
     csr.req_write <= 1'b0;
-    csr.req_addr <= REG_CHANNEL_STATUS_BASE;
+    csr.req_addr <= CSR_ADDR_W'(REG_CHANNEL_STATUS_BASE);
     @(posedge clk);
     while (!operational) @(posedge clk);
     rise_cycle = cycle;
@@ -496,16 +531,18 @@
     final_checks(1);
   endtask
 
-  // A frame joins the backlog behind an earlier frame of its ID while the queue has room
-  // Buffer reads are held off, so the backlog cannot fetch its head frame for a refill and the first
-  // frame of the ID stays there while the queue drains. Frames without data need no read to leave.
+  // A frame of one ID arrives while an earlier frame of its ID waits in the queue after a refill
+  // Buffer reads are held off. A refill moves a descriptor and needs no read, so the first frame of the
+  // ID enters the queue as soon as an entry frees, is offered as the lowest due key, and then waits in
+  // the controller for its payload. Frames without data need no read to leave.
   task automatic test_backlog_same_id();
-    logic [31:0] status;
     time_t launch;
     int first;
     int second;
     int first_at;
     int second_at;
+    int waited;
+    longint free_cycle;
     status_delay_max = 3;
     read_stall_percent = 100;
     csr_write(int'(REG_CONTROL), 32'h3E);
@@ -514,36 +551,44 @@
       void'(make_frame(0, 29'(16'h300 + i), 1'b0, 1'b0, 4'd0, launch, 0));
     end
     first = make_frame(0, 29'h050, 1'b0, 1'b0, 4'd2, launch, 0);
-    while (!frames[first].arrived) @(posedge clk);
-    repeat (20) @(posedge clk);
-    csr_read(int'(REG_CHANNEL_STATUS_BASE), status);
-    if (status[5:0] != 6'd32 || status[23:16] != 8'd1) begin
-      fail($sformatf("%0d queued and %0d in the backlog after the first frame, expected 32 and 1", status[5:0], status[23:16]));
-    end
-    $display("[%0d] queue full and the first frame of ID 0x050 in the backlog", cycle);
+    wait_arrived(first);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+    check_channel_status(0, QUEUE_DEPTH, 1, 1, "after the first frame of ID 0x050");
 
-    // Drain a few entries with the backlog head still unread
+    // Drain entries until the first frame of the ID is offered
     csr_write(int'(REG_CONTROL), 32'h3F);
-    wait_delivered(4, 2000);
+    waited = 0;
+    while (frames[first].offer_cycle < 0 && delivered_total < QUEUE_DEPTH && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
     csr_write(int'(REG_CONTROL), 32'h3E);
+    if (frames[first].offer_cycle < 0) begin
+      fail($sformatf("first frame of ID 0x050 not offered after %0d frames left with buffer reads held off", delivered_total));
+    end else begin
+      free_cycle = -1;
+      foreach (frames[i]) begin
+        if (frames[i].delivered && (free_cycle < 0 || frames[i].finished_cycle < free_cycle)) free_cycle = frames[i].finished_cycle;
+      end
+      $display("[%0d] first frame of ID 0x050 offered %0d clocks after the first done status, behind %0d frames", cycle,
+               frames[first].offer_cycle - free_cycle, delivered_total);
+      foreach (frames[i]) begin
+        if (i != first && frames[i].offer_cycle > free_cycle + REFILL_CLOCKS + FREE_CLOCKS && frames[i].offer_cycle < frames[first].offer_cycle) begin
+          fail($sformatf("frame %0d offered %0d clocks after the first done status, ahead of the refilled frame of ID 0x050", i,
+                         frames[i].offer_cycle - free_cycle));
+        end
+      end
+    end
     repeat (30) @(posedge clk);
-    csr_read(int'(REG_CHANNEL_STATUS_BASE), status);
-    if (status[5:0] >= 6'd32 || status[23:16] != 8'd1) begin
-      fail($sformatf("%0d queued and %0d in the backlog after draining, expected room and 1", status[5:0], status[23:16]));
-    end
-    $display("[%0d] %0d queued with the first frame still in the backlog", cycle, status[5:0]);
+    check_channel_status(0, QUEUE_DEPTH + 1 - delivered_total, 0, 0, "with the first frame of ID 0x050 in the controller");
 
-    // Send the second frame of the ID with the same launch
+    // Send the second frame of the ID, which enters the queue behind the first
     second = make_frame(0, 29'h050, 1'b0, 1'b0, 4'd2, launch, 0);
-    while (!frames[second].arrived) @(posedge clk);
-    repeat (20) @(posedge clk);
-    csr_read(int'(REG_CHANNEL_STATUS_BASE), status);
-    if (status[23:16] != 8'd2) begin
-      fail($sformatf("%0d frames in the backlog after the second frame of the ID, expected 2", status[23:16]));
-    end
-    $display("[%0d] second frame taken with %0d queued and %0d in the backlog", cycle, status[5:0], status[23:16]);
+    wait_arrived(second);
+    repeat (settle_clocks(0, 0)) @(posedge clk);
+    check_channel_status(0, QUEUE_DEPTH + 2 - delivered_total, 0, 0, "after the second frame of ID 0x050");
 
-    // Enable the channel, then let the backlog read its cells
+    // Enable the channel, then release the reads
     csr_write(int'(REG_CONTROL), 32'h3F);
     repeat (200) @(posedge clk);
     read_stall_percent = 0;
@@ -561,79 +606,71 @@
   endtask
 
   // Exchanges in a row with the backlog at a limit of 3, then a frame arriving at the limit
-  // Each give-back counts against the limit, and the limit is the most frames the backlog may hold.
-  // The status is sampled in every other clock. The backlog was seen at 4 frames, one over the
-  // limit, in each of the three exchanges, which is why the test is listed as a known failure.
+  // Each near frame joins the backlog and is exchanged for a far entry at once, so the backlog
+  // reaches its limit with the far entries given back. The status is read in every other clock.
   task automatic test_giveback_limit();
     localparam int LIMIT = 3;
-    logic [31:0] status;
     time_t far_launch;
     time_t near_launch;
     int near[$];
     int extra;
+    int peak;
     csr_write(int'(REG_BACKLOG_LIMIT_BASE) + 5, 32'(LIMIT));
     far_launch = now + 15000;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       void'(make_frame(5, 29'(16'h400 + i), 1'b0, 1'b1, 4'd8, far_launch, 0));
     end
     while (held_count[5] < QUEUE_DEPTH) @(posedge clk);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
 
-    // Fill the backlog to its limit before the exchange lead
+    // Fill the backlog to its limit with near frames, watching the count
+    start_polling(5);
     near_launch = now + 9000;
     for (int k = 0; k < LIMIT; k++) begin
       near.push_back(make_frame(5, 29'(16'h100 + k), 1'b0, 1'b1, 4'd8, near_launch, 0));
     end
-    while (!frames[near[LIMIT-1]].arrived) @(posedge clk);
-    repeat (20) @(posedge clk);
-    csr_read(int'(REG_CHANNEL_STATUS_BASE) + 5, status);
-    if (status[5:0] != 6'd32 || status[23:16] != 8'(LIMIT)) begin
-      fail($sformatf("%0d queued and %0d in the backlog, expected 32 and %0d", status[5:0], status[23:16], LIMIT));
-    end
-    if (time_reached(now + EXCHANGE_LEAD_NS, near_launch)) fail("backlog filled inside the exchange lead");
-    $display("[%0d] 32 queued and %0d in the backlog, %0d ns before the near launch", cycle, status[23:16], near_launch - now);
+    wait_arrived(near[LIMIT-1]);
+    repeat (settle_clocks(1, LIMIT)) @(posedge clk);
 
-    // Watch the exchanges
-    start_polling(5, LIMIT);
-    while (!time_reached(now + EXCHANGE_LEAD_NS - 2000, near_launch)) @(posedge clk);
-
-    // Send a frame inside the lead with the backlog at its limit and the queue full
+    // Send a frame that would be exchanged, with the backlog at its limit
     extra = make_frame(5, 29'h180, 1'b0, 1'b1, 4'd8, near_launch - 1000, 0);
-    while (!frames[extra].arrived) @(posedge clk);
-    repeat (40) @(posedge clk);
-    mark_dropped(extra);
-    while (!frames[near[LIMIT-1]].delivered) @(posedge clk);
+    frames[extra].drop_expected = 1;
+    wait_arrived(extra);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
     stop_polling();
-    $display("[%0d] backlog peaked at %0d frames against a limit of %0d, over it in %0d of %0d samples and %0d separate times",
-             cycle, backlog_peak, LIMIT, poll_over, poll_samples, poll_excursions);
-    if (poll_samples < 100) fail($sformatf("only %0d status samples", poll_samples));
-    if (backlog_peak < LIMIT) fail($sformatf("backlog peaked at %0d, never at its limit during the exchanges", backlog_peak));
-    if (backlog_peak > LIMIT) fail($sformatf("backlog held %0d frames, over its limit of %0d", backlog_peak, LIMIT));
-    if (time_reached(now, far_launch)) fail("near frames delivered only after the far launch, so none was exchanged");
+    check_polled_count(LIMIT, peak);
+    $display("[%0d] backlog peaked at %0d frames against a limit of %0d in %0d status samples", cycle, peak, LIMIT, poll_value.size());
+    if (poll_value.size() < 100) fail($sformatf("only %0d status samples", poll_value.size()));
+    if (peak < LIMIT) fail($sformatf("backlog peaked at %0d, never at its limit", peak));
+
+    // Expect the three far entries with the highest keys in the backlog
+    check_channel_status(5, QUEUE_DEPTH, LIMIT, LIMIT, "after the exchanges");
     if (stat_count[5][32'(DROP_TX_QUEUE_FULL)] != 1) begin
       fail($sformatf("%0d queue-full drops, expected 1 for the frame at the limit", stat_count[5][32'(DROP_TX_QUEUE_FULL)]));
     end
+    while (!frames[near[LIMIT-1]].delivered) @(posedge clk);
+    if (time_reached(now, far_launch)) fail("near frames delivered only after the far launch, so none was exchanged");
     wait_delivered(QUEUE_DEPTH + LIMIT, 40000);
     final_checks(1);
   endtask
 
-  // Fill the backlog to a limit of 255 behind a full queue, then let its earlier list reach the exchange
-  // The count of backlog frames moves by at most one in a clock, so a larger step shows a wrap.
+  // Fill the backlog to a limit of 255 behind a full queue of later frames
+  // The first 32 earlier frames are exchanged for the later entries as they join. The count of backlog
+  // frames moves by at most one in a clock, so a larger step shows a wrap. All keys differ, so the
+  // count of keys stays within one operation of the count of frames, and 256 keys show as 255.
   task automatic test_backlog_limit_full();
     localparam int CHANNEL = 2;
     localparam int BACKLOG_FRAMES = 255;
     time_t early_launch;
     time_t late_launch;
-    logic [31:0] status;
     int total;
-    int previous;
-    int current;
-    int highest;
-    bit watching;
+    int peak;
     csr_write(int'(REG_BACKLOG_LIMIT_BASE) + CHANNEL, 32'd255);
     early_launch = now + 32'd40000;
     late_launch = now + 32'd60000;
 
     // Fill the queue with later frames, then the backlog with earlier ones
+    start_polling(CHANNEL);
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       void'(make_frame(CHANNEL, 29'(12'h100 + i), 1'b0, 1'b0, 4'd2, late_launch, 0));
     end
@@ -642,88 +679,95 @@
     end
     total = QUEUE_DEPTH + BACKLOG_FRAMES;
     while (held_count[CHANNEL] < total) @(posedge clk);
-    repeat (20) @(posedge clk);
-    csr_read(int'(REG_CHANNEL_STATUS_BASE) + CHANNEL, status);
-    $display("[%0d] %0d frames queued and %0d in the backlog of channel %0d", cycle, status[5:0], status[23:16], CHANNEL);
-    if (status[5:0] != 6'(QUEUE_DEPTH) || status[23:16] != 8'(BACKLOG_FRAMES)) begin
-      fail($sformatf("channel %0d holds %0d queued and %0d backlog frames, expected %0d and %0d", CHANNEL, status[5:0],
-                     status[23:16], QUEUE_DEPTH, BACKLOG_FRAMES));
-    end
+    repeat (settle_clocks(1, 1)) @(posedge clk);
+    stop_polling();
+    check_polled_keys();
+    check_channel_status(CHANNEL, QUEUE_DEPTH, BACKLOG_FRAMES, BACKLOG_FRAMES, "with the backlog full");
 
-    // Watch the count through the exchange point and the deliveries
-    previous = int'(u_dut.g_channel[CHANNEL].u_channel.backlog_count);
-    highest = previous;
-    watching = 1;
-    fork
-      while (watching) begin
-        @(posedge clk);
-        current = int'(u_dut.g_channel[CHANNEL].u_channel.backlog_count);
-        if (current > previous + 1 || current < previous - 1) begin
-          fail($sformatf("backlog count of channel %0d went from %0d to %0d in one clock", CHANNEL, previous, current));
-        end
-        if (current > highest) highest = current;
-        previous = current;
-      end
-    join_none
+    // Watch the count through the deliveries
+    start_polling(CHANNEL);
     wait_delivered(total, 120000);
-    watching = 0;
-    @(posedge clk);
-    $display("[%0d] backlog count stayed at or below %0d", cycle, highest);
+    stop_polling();
+    check_polled_count(BACKLOG_FRAMES, peak);
+    check_polled_keys();
+    $display("[%0d] backlog count stayed at or below %0d in %0d samples", cycle, peak, poll_value.size());
     final_checks(1);
   endtask
 
-  // Start an exchange in the first clock whose previous count is within the lead of the earliest list
-  // The count advances by TIME_PER_CLOCK in every clock, so a compare with an older count would start
-  // the give-back one clock later. The samples are taken at the falling edge, where the clock's values
-  // are settled.
-  task automatic test_exchange_lead();
+  // Check the polled key counts of a backlog whose frames all have different keys
+  task automatic check_polled_keys();
+    int reported;
+    reported = 0;
+    foreach (poll_value[k]) begin
+      int backlog;
+      int keys;
+      backlog = int'(poll_value[k][23:16]);
+      keys = int'(poll_value[k][31:24]);
+      if ((keys < backlog - 1 || keys > backlog + 1) && reported < 5) begin
+        fail($sformatf("[%0d] %0d keys reported for %0d backlog frames of different keys", poll_cycle[k], keys, backlog));
+        reported++;
+      end
+    end
+  endtask
+
+  // Give back an entry for an earlier backlog frame whatever its lead
+  // A later frame with the key of the highest far entry waits in the backlog. The exchange gives that
+  // entry back ahead of it, so the backlog holds two frames of one key once the exchange is done.
+  task automatic test_exchange_no_lead();
     localparam int CHANNEL = 3;
     time_t far_launch;
     time_t near_launch;
-    time_t count_previous;
-    time_t count_older;
+    longint tail_cycle;
+    longint exchange_cycle;
+    int follower;
     int near;
-    int waited;
-    bit started;
-    far_launch = now + 32'd20000;
+    int far;
+    far_launch = now + 32'd180000;
+    near_launch = now + 32'd150000;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      void'(make_frame(CHANNEL, 29'(12'h200 + i), 1'b0, 1'b0, 4'd2, far_launch, 0));
+      far = make_frame(CHANNEL, 29'(12'h200 + i), 1'b0, 1'b0, 4'd2, far_launch, 0);
+      frames[far].prompt = 1;
     end
     while (held_count[CHANNEL] < QUEUE_DEPTH) @(posedge clk);
-    near_launch = now + 32'd9000;
-    near = make_frame(CHANNEL, 29'h080, 1'b0, 1'b0, 4'd2, near_launch, 0);
-    while (!frames[near].arrived) @(posedge clk);
-    repeat (40) @(posedge clk);
-    if (time_reached(now + EXCHANGE_LEAD_NS, near_launch)) fail("backlog frame taken inside the exchange lead");
-    $display("[%0d] 32 queued and one frame in the backlog, %0d ns before its launch", cycle, near_launch - now);
+    follower = make_frame(CHANNEL, 29'h21F, 1'b0, 1'b0, 4'd2, far_launch + 3000, 0);
+    frames[follower].prompt = 1;
+    wait_arrived(follower);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, 1, 1, "before the near frame");
 
-    // Find the clock of the give-back
-    @(negedge clk);
-    count_previous = now;
-    count_older = now - TIME_PER_CLOCK;
-    started = 0;
-    waited = 0;
-    while (!started && waited < 5000) begin
-      @(negedge clk);
-      if (u_dut.g_channel[CHANNEL].u_channel.giveback_go) begin
-        started = 1;
-      end else begin
-        count_older = count_previous;
-        count_previous = now;
-        waited++;
+    // Time the give-back from the near frame's tail
+    start_polling(CHANNEL);
+    near = make_frame(CHANNEL, 29'h080, 1'b0, 1'b0, 4'd2, near_launch, 0);
+    frames[near].prompt = 1;
+    wait_arrived(near);
+    tail_cycle = cycle;
+    exchange_cycle = -1;
+    while (exchange_cycle < 0 && cycle - tail_cycle < 5000) begin
+      @(posedge clk);
+      foreach (poll_value[k]) begin
+        if (exchange_cycle < 0 && poll_cycle[k] > tail_cycle && poll_value[k][23:16] == 8'd2 && poll_value[k][31:24] == 8'd1) begin
+          exchange_cycle = poll_cycle[k];
+        end
       end
     end
-    if (!started) fail("no give-back within 5000 clocks");
-    $display("[%0d] give-back with the earliest list %0d ns ahead of the previous count and %0d ns ahead of the one before",
-             cycle, near_launch - count_previous, near_launch - count_older);
-    if (!time_reached(count_previous + EXCHANGE_LEAD_NS, near_launch)) begin
-      fail("give-back before the earliest list came within the lead of the previous count");
+    stop_polling();
+    if (exchange_cycle < 0) begin
+      fail($sformatf("no give-back within 5000 clocks of the near frame's tail, %0d us ahead of its launch", (near_launch - now) / 1000));
+    end else begin
+      $display("[%0d] give-back seen %0d clocks after the tail, %0d ns ahead of the near launch", cycle, exchange_cycle - tail_cycle,
+               near_launch - now);
+      if (exchange_cycle - tail_cycle > IDLE_INTAKE_CLOCKS + LATE_JOIN_CLOCKS + 4) begin
+        fail($sformatf("give-back seen %0d clocks after the near frame's tail", exchange_cycle - tail_cycle));
+      end
     end
-    if (time_reached(count_older + EXCHANGE_LEAD_NS, near_launch)) begin
-      fail("give-back a clock after the earliest list came within the lead of the previous count");
-    end
-    wait_delivered(QUEUE_DEPTH + 1, 40000);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, 2, 1, "after the exchange");
+
+    // Expect the near frame first, then the far entries, the given-back one ahead of the later frame of its key
+    wait_delivered(QUEUE_DEPTH + 2, 80000);
     if (handovers[CHANNEL].size() == 0 || handovers[CHANNEL][0] != near) fail("the exchanged frame was not handed over first");
+    foreach (handovers[CHANNEL][k]) begin
+      if (handovers[CHANNEL][k] == follower && k != QUEUE_DEPTH + 1) fail($sformatf("the later frame of ID 0x21F was handover %0d", k));
+    end
     final_checks(1);
   endtask
 
@@ -818,7 +862,7 @@
       "backlog_same_id": test_backlog_same_id();
       "giveback_limit": test_giveback_limit();
       "backlog_limit_full": test_backlog_limit_full();
-      "exchange_lead": test_exchange_lead();
+      "exchange_no_lead": test_exchange_no_lead();
       "registers": test_registers();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
