@@ -841,6 +841,424 @@
     final_checks(1);
   endtask
 
+  // Put the numbers 0 to count - 1 in random order
+  function automatic void shuffled(input int count, ref int order[$]);
+    order.delete();
+    for (int i = 0; i < count; i++) order.push_back(i);
+    for (int i = count - 1; i > 0; i--) begin
+      int j;
+      int swap;
+      j = $urandom_range(0, i);
+      swap = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+  endfunction
+
+  // Done handovers of a channel must follow launch-time order
+  task automatic check_launch_order(input int channel);
+    time_t previous;
+    int done;
+    int reported;
+    done = 0;
+    reported = 0;
+    foreach (handovers[channel][k]) begin
+      int serial;
+      serial = handovers[channel][k];
+      if (handover_done[channel][k]) begin
+        if (done > 0 && !time_reached(frames[serial].launch, previous) && reported < 5) begin
+          fail($sformatf("channel %0d handover %0d: frame %0d with launch %0d after a launch of %0d", channel, k, serial,
+                         frames[serial].launch, previous));
+          reported++;
+        end
+        previous = frames[serial].launch;
+        done++;
+      end
+    end
+    $display("channel %0d: %0d done handovers checked for launch order", channel, done);
+  endtask
+
+  function automatic int distinct_keys(input int serials[$]);
+    logic [KEY_W-1:0] seen[$];
+    foreach (serials[i]) begin
+      bit known;
+      known = 0;
+      foreach (seen[k]) if (seen[k] == key_of(frames[serials[i]].header)) known = 1;
+      if (!known) seen.push_back(key_of(frames[serials[i]].header));
+    end
+    return seen.size();
+  endfunction
+
+  // Fill a channel's queue with frames of one launch and wait until they are queued
+  task automatic fill_queue(input int channel, input int first_id, input time_t launch, input bit prompt);
+    int serial;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      serial = make_frame(channel, 29'(first_id + i), 1'b0, 1'b0, 4'd1, launch, 0);
+      frames[serial].prompt = prompt;
+    end
+    wait_arrived(serial);
+    repeat (settle_clocks(0, 0)) @(posedge clk);
+  endtask
+
+  // A container of 40 to 123 frames for a late launch, then 1 to 19 frames for a launch 494 us earlier
+  // Each early frame joins the backlog behind the full queue and is exchanged for a container entry, the
+  // one with the highest key among the last entries of their keys. An early frame whose key is also in
+  // the container takes the container's launch. The default limit drops the early frames that find 96
+  // frames in the backlog.
+  task automatic test_early_behind_large();
+    localparam int CHANNEL = 2;
+    int container_count;
+    int early_count;
+    time_t early_launch;
+    time_t late_launch;
+    int serial;
+    int early[$];
+    int queue[$];
+    int backlog[$];
+    int prompt_frames[$];
+    int kept;
+    status_delay_min = 2;
+    status_delay_max = 30;
+    container_count = $urandom_range(40, 123);
+    early_count = $urandom_range(1, 19);
+    early_launch = now + 32'd25000;
+    late_launch = early_launch + 32'd494000;
+    for (int i = 0; i < container_count; i++) begin
+      serial = make_frame(CHANNEL, 29'($urandom), 1'($urandom), 1'b1, 4'($urandom_range(0, 15)), late_launch, 0);
+      if (i < QUEUE_DEPTH) queue.push_back(serial);
+      else backlog.push_back(serial);
+    end
+    $display("[%0d] container of %0d frames for launch %0d", cycle, container_count, late_launch);
+
+    // Send the early frames 6 us later
+    repeat (2000) @(posedge clk);
+    for (int k = 0; k < early_count; k++) begin
+      serial = make_frame(CHANNEL, 29'($urandom), 1'($urandom), 1'b1, 4'($urandom_range(0, 15)), early_launch, 0);
+      frames[serial].drop_expected = container_count - QUEUE_DEPTH + k >= BACKLOG_LIMIT_RESET;
+      early.push_back(serial);
+    end
+    wait_arrived(serial);
+    repeat (settle_clocks(1, early_count)) @(posedge clk);
+
+    // Predict the exchanges
+    foreach (early[k]) begin
+      int given;
+      if (frames[early[k]].dropped) continue;
+      if (frames[early[k]].launch != early_launch) begin
+        backlog.push_back(early[k]);
+        continue;
+      end
+      frames[early[k]].prompt = 1;
+      prompt_frames.push_back(early[k]);
+      given = -1;
+      foreach (queue[q]) begin
+        bit last;
+        last = frames[queue[q]].launch == late_launch;
+        for (int r = q + 1; r < queue.size(); r++) if (key_of(frames[queue[r]].header) == key_of(frames[queue[q]].header)) last = 0;
+        if (last && (given < 0 || key_of(frames[queue[q]].header) > key_of(frames[queue[given]].header))) given = q;
+      end
+      backlog.push_back(queue[given]);
+      queue.delete(given);
+      queue.push_back(early[k]);
+    end
+    kept = 0;
+    foreach (early[k]) if (!frames[early[k]].dropped) kept++;
+    $display("[%0d] %0d early frames, %0d dropped at the limit, %0d exchanged, %0d behind a container frame of their key", cycle,
+             early_count, early_count - kept, prompt_frames.size(), kept - prompt_frames.size());
+    check_channel_status(CHANNEL, QUEUE_DEPTH, backlog.size(), distinct_keys(backlog), "after the exchanges");
+
+    // Expect the exchanged frames at the early launch in key order, each without a gap
+    while (!time_reached(now, early_launch + 32'd20000)) @(posedge clk);
+    prompt_frames.sort() with ({key_of(frames[item].header), 16'(item)});
+    foreach (prompt_frames[k]) begin
+      if (k >= handovers[CHANNEL].size() || handovers[CHANNEL][k] != prompt_frames[k]) begin
+        fail($sformatf("early handover %0d is frame %0d, expected frame %0d", k, k < handovers[CHANNEL].size() ? handovers[CHANNEL][k] : -1,
+                       prompt_frames[k]));
+        break;
+      end
+    end
+    wait_delivered(container_count + kept, 250000);
+    final_checks(1);
+  endtask
+
+  // A full queue, ten later launch times in the backlog and one earlier launch
+  // The earlier frame is exchanged for the far entry with the highest key. Every frame is offered within
+  // one clock of its launch or of the controller's previous status.
+  task automatic test_many_launch_lists();
+    localparam int CHANNEL = 5;
+    time_t queue_launch;
+    int order[$];
+    int serial;
+    int earliest;
+    status_delay_min = 2;
+    status_delay_max = 30;
+    queue_launch = now + 32'd30000;
+    fill_queue(CHANNEL, 12'h200, queue_launch, 1);
+    shuffled(10, order);
+    foreach (order[k]) begin
+      serial = make_frame(CHANNEL, 29'(12'h600 + order[k]), 1'b0, 1'b0, 4'd1, queue_launch + 32'd10000 * (order[k] + 1), 0);
+      frames[serial].prompt = 1;
+    end
+    earliest = make_frame(CHANNEL, 29'h7F0, 1'b0, 1'b0, 4'd1, queue_launch - 32'd10000, 0);
+    frames[earliest].prompt = 1;
+    wait_arrived(earliest);
+    repeat (settle_clocks(1, 1)) @(posedge clk);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, 11, 11, "with ten later launch times and an exchange");
+    wait_delivered(QUEUE_DEPTH + 11, 60000);
+    if (handovers[CHANNEL].size() == 0 || handovers[CHANNEL][0] != earliest) fail("the earliest frame was not handed over first");
+    check_launch_order(CHANNEL);
+    final_checks(1);
+  endtask
+
+  // Nine launch times behind a full queue, each frame refilled and offered within one clock of its launch
+  task automatic test_ninth_launch();
+    localparam int CHANNEL = 0;
+    time_t first_launch;
+    int serial;
+    status_delay_max = 5;
+    first_launch = now + 32'd20000;
+    fill_queue(CHANNEL, 12'h300, first_launch, 1);
+    for (int k = 1; k <= 9; k++) begin
+      serial = make_frame(CHANNEL, 29'(12'h100 + k), 1'b0, 1'b0, 4'd1, first_launch + 32'd5000 * k, 0);
+      frames[serial].prompt = 1;
+    end
+    wait_arrived(serial);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, 9, 9, "with nine launch times in the backlog");
+    wait_delivered(QUEUE_DEPTH + 9, 40000);
+    check_launch_order(CHANNEL);
+    final_checks(1);
+  endtask
+
+  // A limit of 255 filled by frames of 255 keys behind a full queue
+  // Keys and launch times of the first 254 frames are in random order. The 255th frame is earlier than
+  // the queue, so it is exchanged with the backlog full and 256 keys held for a moment.
+  task automatic test_keys_255();
+    localparam int CHANNEL = 1;
+    time_t queue_launch;
+    int key_order[$];
+    int launch_order[$];
+    int serial;
+    int extra;
+    int peak;
+    status_delay_min = 2;
+    status_delay_max = 30;
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + CHANNEL, 32'd255);
+    queue_launch = now + 32'd40000;
+    fill_queue(CHANNEL, 12'h020, queue_launch, 1);
+    shuffled(254, key_order);
+    shuffled(254, launch_order);
+    start_polling(CHANNEL);
+    for (int k = 0; k < 254; k++) begin
+      serial = make_frame(CHANNEL, 29'(12'h400 + key_order[k]), 1'b0, 1'b0, 4'd1, queue_launch + 32'd10000 + 32'd500 * launch_order[k], 0);
+      frames[serial].prompt = 1;
+    end
+    wait_arrived(serial);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+
+    // Join the 255th frame, then one beyond the limit
+    serial = make_frame(CHANNEL, 29'h7F0, 1'b0, 1'b0, 4'd1, queue_launch - 32'd10000, 0);
+    frames[serial].prompt = 1;
+    wait_arrived(serial);
+    repeat (settle_clocks(1, 1)) @(posedge clk);
+    extra = make_frame(CHANNEL, 29'h7E0, 1'b0, 1'b0, 4'd1, queue_launch + 32'd5000, 0);
+    frames[extra].drop_expected = 1;
+    wait_arrived(extra);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+    stop_polling();
+    check_polled_count(255, peak);
+    check_polled_keys();
+    $display("[%0d] backlog peaked at %0d frames in %0d samples", cycle, peak, poll_value.size());
+    check_channel_status(CHANNEL, QUEUE_DEPTH, 255, 255, "with 255 keys in the backlog");
+    wait_delivered(QUEUE_DEPTH + 255, 120000);
+    if (handovers[CHANNEL].size() == 0 || handovers[CHANNEL][0] != serial) fail("the exchanged frame was not handed over first");
+    check_launch_order(CHANNEL);
+    final_checks(1);
+  endtask
+
+  // A limit of 255 filled by frames of eight keys and 255 launch times behind a full queue
+  // The launch times rise along each key, and the keys are mixed in arrival.
+  task automatic test_launch_times_255();
+    localparam int CHANNEL = 4;
+    localparam int FRAMES = 255;
+    time_t queue_launch;
+    int slot_order[$];
+    int key_index[FRAMES];
+    int slot[FRAMES];
+    int serials[$];
+    int serial;
+    status_delay_min = 2;
+    status_delay_max = 30;
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + CHANNEL, 32'd255);
+    queue_launch = now + 32'd40000;
+    fill_queue(CHANNEL, 12'h300, queue_launch, 1);
+
+    // Sort the launch slots of each key into arrival order
+    shuffled(FRAMES, slot_order);
+    for (int i = 0; i < FRAMES; i++) key_index[i] = $urandom_range(0, 7);
+    for (int key = 0; key < 8; key++) begin
+      int slots[$];
+      int next;
+      for (int i = 0; i < FRAMES; i++) if (key_index[i] == key) slots.push_back(slot_order[i]);
+      slots.sort();
+      next = 0;
+      for (int i = 0; i < FRAMES; i++) if (key_index[i] == key) slot[i] = slots[next++];
+    end
+    for (int i = 0; i < FRAMES; i++) begin
+      bit extended;
+      extended = key_index[i] % 2 == 1;
+      serial = make_frame(CHANNEL, extended ? 29'(29'h0A00000 + key_index[i]) : 29'(12'h0A0 + key_index[i]), extended, 1'b0, 4'd1,
+                          queue_launch + 32'd10000 + 32'd500 * slot[i], 0);
+      frames[serial].prompt = 1;
+      serials.push_back(serial);
+    end
+    wait_arrived(serial);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, FRAMES, distinct_keys(serials), "with 255 launch times in the backlog");
+    wait_delivered(QUEUE_DEPTH + FRAMES, 120000);
+    check_launch_order(CHANNEL);
+    final_checks(1);
+  endtask
+
+  // A backlog at its limit drops every frame that would join, and none below it
+  task automatic test_limit_drop();
+    localparam int CHANNEL = 4;
+    localparam int LIMIT = 12;
+    time_t far_launch;
+    int serial;
+    int dropped[$];
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + CHANNEL, 32'(LIMIT));
+    far_launch = now + 32'd60000;
+    fill_queue(CHANNEL, 12'h300, far_launch, 0);
+
+    // Fill the backlog with twelve launch times of six keys
+    for (int k = 0; k < LIMIT; k++) begin
+      serial = make_frame(CHANNEL, 29'(12'h100 + k % 6), 1'b0, 1'b0, 4'd1, far_launch + 32'd2000 * (k + 1), 0);
+    end
+    wait_arrived(serial);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, LIMIT, 6, "at the limit");
+    if (stat_count[CHANNEL][32'(DROP_TX_QUEUE_FULL)] != 0) fail("frames dropped below the limit");
+
+    // Send frames of a backlog key, a new key, an earlier launch, a past launch, a local forward and a queued key
+    dropped.push_back(make_frame(CHANNEL, 29'h100, 1'b0, 1'b0, 4'd1, far_launch + 32'd40000, 0));
+    dropped.push_back(make_frame(CHANNEL, 29'h180, 1'b0, 1'b0, 4'd1, far_launch + 32'd30000, 0));
+    dropped.push_back(make_frame(CHANNEL, 29'h190, 1'b0, 1'b0, 4'd1, far_launch - 32'd20000, 0));
+    dropped.push_back(make_frame(CHANNEL, 29'h1A0, 1'b0, 1'b0, 4'd1, now - 32'd3000, 0));
+    dropped.push_back(make_frame(CHANNEL, 29'h1B0, 1'b0, 1'b0, 4'd1, 32'd0, 1));
+    dropped.push_back(make_frame(CHANNEL, 29'h300, 1'b0, 1'b0, 4'd1, far_launch, 0));
+    foreach (dropped[k]) frames[dropped[k]].drop_expected = 1;
+    wait_arrived(dropped[dropped.size() - 1]);
+    while (!frames[dropped[dropped.size() - 2]].arrived) @(posedge clk);
+    repeat (settle_clocks(2, 0)) @(posedge clk);
+
+    // Lower the limit below the count, which keeps the frames held and refuses the next one
+    csr_write(int'(REG_BACKLOG_LIMIT_BASE) + CHANNEL, 32'd8);
+    dropped.push_back(make_frame(CHANNEL, 29'h1C0, 1'b0, 1'b0, 4'd1, far_launch + 32'd35000, 0));
+    frames[dropped[dropped.size() - 1]].drop_expected = 1;
+    wait_arrived(dropped[dropped.size() - 1]);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, LIMIT, 6, "after the drops");
+    if (stat_count[CHANNEL][32'(DROP_TX_QUEUE_FULL)] != dropped.size()) begin
+      fail($sformatf("%0d queue-full drops, expected %0d", stat_count[CHANNEL][32'(DROP_TX_QUEUE_FULL)], dropped.size()));
+    end
+    foreach (dropped[k]) begin
+      for (int c = 0; c < frames[dropped[k]].cell_count; c++) begin
+        if (cell_owned[frames[dropped[k]].cells[c]]) fail($sformatf("dropped frame %0d keeps its cells", dropped[k]));
+      end
+    end
+    $display("[%0d] %0d frames dropped at the limit", cycle, dropped.size());
+    wait_delivered(QUEUE_DEPTH + LIMIT, 60000);
+    final_checks(1);
+  endtask
+
+  // An entry given back ahead of the later frames of its key in the backlog
+  // The queue holds 31 frames for 40 us and one of the lowest key for 60 us. Two more frames of that
+  // key, one with an earlier own launch, and a frame of another key wait in the backlog. A frame for
+  // 50 us can only be exchanged for the 60 us entry, which then leaves before the later frames of its key.
+  task automatic test_giveback_to_chain();
+    localparam int CHANNEL = 4;
+    time_t base;
+    int serial;
+    int given;
+    int second;
+    int third;
+    int other;
+    int early;
+    int given_at;
+    int second_at;
+    int third_at;
+    status_delay_min = 2;
+    status_delay_max = 30;
+    base = now + 32'd40000;
+    for (int i = 0; i < QUEUE_DEPTH - 1; i++) begin
+      serial = make_frame(CHANNEL, 29'(12'h300 + i), 1'b0, 1'b0, 4'd1, base, 0);
+      frames[serial].prompt = 1;
+    end
+    given = make_frame(CHANNEL, 29'h100, 1'b0, 1'b0, 4'd1, base + 32'd20000, 0);
+    second = make_frame(CHANNEL, 29'h100, 1'b0, 1'b0, 4'd2, base + 32'd5000, 0);
+    third = make_frame(CHANNEL, 29'h100, 1'b0, 1'b0, 4'd3, base + 32'd30000, 0);
+    other = make_frame(CHANNEL, 29'h050, 1'b0, 1'b0, 4'd1, base + 32'd25000, 0);
+    wait_arrived(other);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, 3, 2, "before the earlier frame");
+    early = make_frame(CHANNEL, 29'h400, 1'b0, 1'b0, 4'd1, base + 32'd10000, 0);
+    wait_arrived(early);
+    repeat (settle_clocks(1, 1)) @(posedge clk);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, 4, 2, "after the exchange");
+    frames[given].prompt = 1;
+    frames[second].prompt = 1;
+    frames[third].prompt = 1;
+    frames[other].prompt = 1;
+    frames[early].prompt = 1;
+    wait_delivered(QUEUE_DEPTH + 4, 60000);
+    given_at = -1;
+    second_at = -1;
+    third_at = -1;
+    foreach (handovers[CHANNEL][k]) begin
+      if (handovers[CHANNEL][k] == given) given_at = k;
+      if (handovers[CHANNEL][k] == second) second_at = k;
+      if (handovers[CHANNEL][k] == third) third_at = k;
+    end
+    $display("frames of ID 0x100 handed over as %0d, %0d and %0d", given_at, second_at, third_at);
+    if (!(given_at >= 0 && given_at < second_at && second_at < third_at)) fail("the frames of ID 0x100 left out of arrival order");
+    check_launch_order(CHANNEL);
+    final_checks(1);
+  endtask
+
+  // Many keys with one launch: any order among keys, the order of each key kept
+  task automatic test_equal_launches();
+    localparam int CHANNEL = 3;
+    localparam int FRAMES = 100;
+    logic [28:0] ids[24];
+    bit extended[24];
+    time_t launch;
+    int first;
+    int serial;
+    int backlog[$];
+    tx_stall_percent = 20;
+    status_delay_min = 20;
+    status_delay_max = 60;
+    foreach (ids[k]) begin
+      extended[k] = $urandom_range(0, 2) == 0;
+      ids[k] = extended[k] ? 29'($urandom) : 29'($urandom_range(0, 2047));
+    end
+    launch = now + 32'd20000;
+    first = frames.size();
+    for (int i = 0; i < FRAMES; i++) begin
+      int k;
+      k = $urandom_range(0, 23);
+      serial = make_frame(CHANNEL, ids[k], extended[k], 1'b1, 4'($urandom_range(0, 15)), launch, 0);
+      if (i >= QUEUE_DEPTH) backlog.push_back(serial);
+    end
+    wait_arrived(serial);
+    repeat (settle_clocks(1, 0)) @(posedge clk);
+    check_channel_status(CHANNEL, QUEUE_DEPTH, FRAMES - QUEUE_DEPTH, distinct_keys(backlog), "with one launch time");
+    wait_delivered(FRAMES, 100000);
+    check_handover_order(CHANNEL, first, FRAMES);
+    final_checks(1);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "idle_latency": test_idle_latency();
@@ -864,6 +1282,14 @@
       "backlog_limit_full": test_backlog_limit_full();
       "exchange_no_lead": test_exchange_no_lead();
       "registers": test_registers();
+      "early_behind_large": test_early_behind_large();
+      "many_launch_lists": test_many_launch_lists();
+      "ninth_launch": test_ninth_launch();
+      "keys_255": test_keys_255();
+      "launch_times_255": test_launch_times_255();
+      "limit_drop": test_limit_drop();
+      "giveback_to_chain": test_giveback_to_chain();
+      "equal_launches": test_equal_launches();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
     endcase
