@@ -55,6 +55,7 @@ module tb;
     bit          reached;
     bit          drop_expected;
     bit          prompt;
+    bit          measured;
     longint      due_cycle;
     longint      finished_cycle;
     longint      offer_cycle;
@@ -266,6 +267,7 @@ module tb;
     frame.reached = 0;
     frame.drop_expected = 0;
     frame.prompt = 0;
+    frame.measured = 0;
     frame.due_cycle = -1;
     frame.finished_cycle = -1;
     frame.offer_cycle = -1;
@@ -688,6 +690,7 @@ module tb;
       end
       if (latency > latency_worst) latency_worst = latency;
       latency_checked++;
+      frames[candidate].measured = 1;
     end
   endfunction
 
@@ -855,7 +858,9 @@ module tb;
       if (frames[i].late) late[frames[i].channel]++;
       if (frames[i].delivered) out[frames[i].channel]++;
       if (all_delivered && !frames[i].delivered && !frames[i].dropped) fail($sformatf("frame %0d never delivered", i));
+      if (frames[i].prompt && frames[i].delivered && !frames[i].late && !frames[i].measured) fail($sformatf("frame %0d delivered without a latency check", i));
     end
+    $display("[%0d] %0d offers checked against their launch, worst %0d clocks", cycle, latency_checked, latency_worst);
     held = 0;
     foreach (cell_owned[h]) if (cell_owned[h]) held++;
     if (all_delivered && held != 0) fail($sformatf("%0d cells never freed", held));
