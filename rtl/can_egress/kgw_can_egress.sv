@@ -44,11 +44,23 @@ module kgw_can_egress
   localparam int unsigned FREE_SOURCES = 2 * NUM_CAN + 1;
 
   time_t now;
-  time_t now_near;
   assign now = time_bus.monotonic_ns;
 
-  // Look ahead for the give-back margin
-  assign now_near = now + time_t'(GIVEBACK_MARGIN_NS);
+  // Look ahead by the give-back margin from registers
+  // The count comes late from the time base, so the margin is added to the count of two clocks
+  // before and three of its steps, which reaches the count of the next clock. The steps differ by
+  // the fraction of the increment, so each takes a nanosecond more.
+  time_t now_q;
+  time_t now_before_q;
+  time_t step_q;
+  time_t now_near_q;
+
+  always_ff @(posedge clk) begin
+    now_q <= now;
+    now_before_q <= now_q;
+    step_q <= now_q - now_before_q;
+    now_near_q <= now_q + step_q + (step_q << 1) + time_t'(GIVEBACK_MARGIN_NS + 3);
+  end
 
   // Init has no sweep
   always_ff @(posedge clk) begin
@@ -196,7 +208,7 @@ module kgw_can_egress
       .operational(operational),
       .enable(channel_enable_q[c]),
       .now(now),
-      .now_near(now_near),
+      .now_near(now_near_q),
       .limit(backlog_limit_q[c]),
       .arrive_valid(arrive_valid[c]),
       .arrive_frame(arrival_frame_q),

@@ -127,7 +127,8 @@ module kgw_can_egress_backlog
   );
 
   kgw_can_egress_free #(
-    .ENTRIES(SLOTS)
+    .ENTRIES(SLOTS),
+    .GROUP_SIZE((SLOTS >= 32) ? 16 : SLOTS / 2)
   ) u_slots (
     .clk(clk),
     .rst_n(rst_n),

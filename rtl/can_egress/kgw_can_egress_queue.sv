@@ -9,6 +9,7 @@ module kgw_can_egress_queue
   input  logic                     operational,
   input  logic                     enable,
   input  time_t                    now,
+  input  time_t                    now_near,
 
   input  logic                     probe_valid,
   input  logic [KEY_W-1:0]         probe_key,
@@ -26,7 +27,6 @@ module kgw_can_egress_queue
   output cell_t [FRAME_CELLS-1:0]  release_cells,
   input  logic                     release_ready,
 
-  input  time_t                    now_near,
   input  logic                     root_valid,
   input  time_t                    root_launch,
   output logic                     victim_found,

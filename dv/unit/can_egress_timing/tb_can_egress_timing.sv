@@ -70,7 +70,7 @@ module tb;
     .operational(1'b1),
     .enable(1'b1),
     .now(now),
-    .now_near(now + time_t'(GIVEBACK_MARGIN_NS)),
+    .now_near(now + TICK_NS + time_t'(GIVEBACK_MARGIN_NS)),
     .limit(8'd255),
     .arrive_valid(arrive_valid),
     .arrive_frame(arrive_frame),
