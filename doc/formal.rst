@@ -85,11 +85,12 @@ in place.
      - Queue of 2 entries, IDs drawn from their three low bits
      - 32 entries, 6 channels
    * - CAN egress (one channel with its backlog)
-     - Queue of 2 entries, 2 lists, 2 filter entries, backlog count of 3
-       bits with a limit of 0 to 3, 14-bit times, 4-bit cell handles, up to
-       4 frames of one or two cells on four IDs
-     - 32 entries, 8 lists, 16 filter entries, 8-bit count, 32-bit times,
-       11-bit handles, 6 channels
+     - Queue of 2 entries, 4 slots, 32 key entries and tree leaves, backlog
+       count of 3 bits with a limit of 0 to 3, 8-bit times, a give-back
+       margin of 8 ns, 4-bit cell handles, up to 4 frames of one or two
+       cells on four IDs
+     - 32 entries, 256 slots, 256 key entries, 8-bit count, 32-bit times,
+       a margin of 256 ns, 11-bit handles, 6 channels
 
 In the buffer manager's copies the cell count width is one bit more than the
 cell count needs (6 bits for 16 cells). Yosys's ``read_slang`` takes a
@@ -192,9 +193,9 @@ Proofs
      - Bounded, depth 18
      - No failure
    * - ``can_egress.giveback``
-     - A give-back takes an entry that is not due, launches strictly after
-       the earliest list, and is neither offered to nor held by the
-       controller
+     - A give-back takes an entry that is not due, launches more than the
+       give-back margin after the count and strictly after the backlog's
+       first frame, and is neither offered to nor held by the controller
      - Bounded, depth 20
      - No failure
    * - ``can_egress.reach``
@@ -207,15 +208,17 @@ Proofs
        release after its done status or by a counted drop, and the channel
        holds exactly the frames not yet left; a frame of a key is never
        offered or released while an earlier frame of its key with no later
-       launch waits; a join is refused at the backlog limit and dropped if
-       the queue is full, every drop is such a refusal, the backlog count
-       never exceeds the limit, and a give-back leaves it unchanged
-     - Bounded, depth 25
+       launch waits; a frame joins only below the backlog limit, every drop
+       is a frame for the backlog at the limit, the backlog count never
+       exceeds the limit, and a give-back leaves it unchanged; between
+       backlog jobs the slots in use equal the backlog's frames, and keys
+       are held exactly while frames are
+     - Bounded, depth 27
      - No failure
    * - ``can_egress.backlog_reach``
      - A frame that joined the backlog enters the queue again, a give-back
        with the backlog at its limit, a drop at the limit
-     - Cover, depth 24
+     - Cover, depth 32
      - All reached
 
 FRER recovery
@@ -356,8 +359,7 @@ cycles up to 255 ns, gave no result in 600 s, and a bounded check with
 CAN egress
 ~~~~~~~~~~
 
-The sizes of CAN egress are package constants, and the channel and the
-whole unit need the backlog's buffer and link traffic, so the proof drives
+The sizes of CAN egress are package constants, so the proof drives
 one channel's queue (``kgw_can_egress_queue``) with a queue of 2 entries,
 written into a copy of the package by ``formal/common/small_pkg.sh``. The
 harness plays the channel's side of the queue ports by the rules of the
@@ -370,10 +372,13 @@ chapter:
 * A removal starts as soon as one is pending with no operation in flight.
 * A give-back starts only with no operation in flight, no removal pending,
   a full queue, a victim offered and no operation applied in the clock
-  before. The earliest list's launch time is free.
-* Time advances by less than 2^16 ns a clock and never steps. Launch times
-  lie within 2^30 ns of the time of their entry into the queue. IDs are
-  drawn from their three low bits, as base or extended frames.
+  before. The launch time of the backlog's first frame and whether there
+  is one are free.
+* Time advances by less than 2^16 ns a clock and never steps. The
+  look-ahead count is at least the give-back margin, and less than 2^16 ns
+  more, ahead of the count of the next clock. Launch times lie within
+  2^30 ns of the time of their entry into the queue. IDs are drawn from
+  their three low bits, as base or extended frames.
 * The controller's ready, statuses and tags, the buffer reads and the
   release port are free. ``operational`` stays high once it has risen, and
   the channel enable is free.
@@ -386,10 +391,11 @@ sitting tag) to learn when each marked frame is done or given back. An
 entry stays due from its launch until it leaves the queue, however long it
 waits, and the harness keeps the marked frames' due flags in the same way.
 
-The give-back task holds the earliest list's launch time while no
-operation is applied, as the backlog does, because the queue picks its
-candidates one clock ahead. It checks every entry given back against the
-time of the clock before and the earliest list, and the two marked frames
+The give-back task changes the launch time of the backlog's first frame
+only through a clock without a first frame, as the backlog does, because
+the queue compares its candidate with it a clock ahead. It checks every
+entry given back against the time of the clock before, the give-back margin
+from the count, and the backlog's first frame, and the two marked frames
 against the controller side. An entry is offered only while it is due, and
 due stays set, so an entry with the controller is always due and the
 not-due rule already keeps it from being given back. The deliberate bug
@@ -409,39 +415,31 @@ Channel with its backlog
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 The tasks ``backlog`` and ``backlog_reach`` drive one whole channel
-(``kgw_can_egress_channel``, with its queue and backlog) from the harness
+(``kgw_can_egress_channel``, with its queue, key table, winner tree and
+slot stores) from the harness
 ``formal/can_egress/kgw_can_egress_channel_formal.sv``. The job file writes
 copies of both packages with the sizes of the table above. Some sizes cannot
 be reduced:
 
 * The key stays 30 bits and a frame keeps room for three cells, because
   ``id_key`` and the cell selects are written for those widths.
-* The filter hash is a fixed 4-bit function, so the copy keeps only filter
-  entries 0 and 1. The harness draws IDs 0x000, 0x002, 0x020 and 0x022, whose
-  hashes fall into those two entries with two keys each, so the filter's
-  mark for mixed keys is reached.
-* Times cannot be cut below 14 bits, because the exchange lead of 4,096 ns
-  must stay below half the time range.
+* The key table finds free entries in groups of 16 and needs two groups,
+  so it keeps 32 entries, and the winner tree has a leaf for each.
 * One channel is instantiated directly, so the channel count does not enter.
 
 The harness plays the unit around the channel:
 
 * Frames are numbered 1 to 4 in arrival order. The number is placed in the
   unused upper bits of a base ID and is the handle of the frame's first
-  cell, and a second cell takes the handle 8 above. The key, the DLC (0 or
-  1), the cell count and the arrival are free. The launch time is the count
-  less 64 ns plus a free multiple of 64 ns up to 448 ns, so frames arrive
-  late, due or up to 24 clocks early.
-* The count starts at 0 and advances by 16 ns a clock, and the look-ahead
-  count is formed from it in the same clock as the unit does.
-* The buffer takes a cell read from the channel's queue or its backlog when
-  a free input allows, one a clock, and answers in order one to three clocks
-  later (the unit's buffer port answers after three). A header read returns
-  the record header of the frame that owns the cell, built from the
-  harness's own table. The link RAM holds a word for each of the 16 handles,
-  is written at each acknowledged link write and is read when a link read is
-  accepted, with the answer one to three clocks later. Link writes, drops
-  and releases are acknowledged freely.
+  cell, and a second cell takes the handle 8 above. The key (IDs 0x000,
+  0x002, 0x020 and 0x022), the DLC (0 or 1), the cell count and the arrival
+  are free. The launch time is the count less 4 ns plus a free multiple of
+  16 ns up to 112 ns, so frames arrive late, due or up to 108 clocks early.
+* The count starts at 0 and advances by 1 ns a clock, and the look-ahead
+  count is the count of the next clock plus the margin.
+* The buffer takes a payload read when a free input allows, one a clock,
+  and answers in order one to three clocks later. Drops and releases are
+  acknowledged freely. The backlog reads no cell and uses no link.
 * The controller's ready, statuses, tags and done bits are free, so statuses
   with stale or wrong tags and aborts all occur. ``operational`` stays high
   once it has risen, the channel enable is free, and the backlog limit is
@@ -449,31 +447,33 @@ The harness plays the unit around the channel:
 * Registers without reset start at zero (``setundef -init -zero`` after
   ``prep``), because with free start values the proof runs about twice as
   slowly. The proof therefore says nothing about a register without reset
-  that the channel reads before it writes it.
+  that the channel reads before it writes it, and the RAMs of the key
+  chains, slots and tree start at zero rather than from unknown contents.
 
 The harness follows each frame from its table: taken, dropped (in the clock
 of ``event_queue_full``, by the frame being applied), done (in the clock of
 ``event_frame_out``, by the frame whose header beat was taken last) and
 left (when its release or drop is acknowledged). It counts the frames taken
 and not yet left and compares them with those the channel holds: the
-queued entries, the backlog count, the head frame of an exchange whose
-give-back is applied and whose refill is not, the operations in flight
-other than a refill, and a release or drop still waiting. A frame counts as waiting
-until its done status or its drop. The order property compares arrival
-numbers and the launch times the frames arrived with.
+queued entries, the backlog count, the entry given back while its exchange
+is open, the operations in flight and a release or drop still waiting. A
+frame counts as waiting until its done status or its drop. The order
+property compares arrival numbers and the launch times the frames arrived
+with.
 
-Up to four frames arrive within the depth. The third frame joins the backlog in
-step 13 at the earliest, its header and first link are read back from step
-15, and its refill, or a give-back, starts in step 19 and is applied in step
-23. The cover task reaches a frame that joined the backlog entering the queue
-again in step 23, a give-back applied with the backlog at its limit in step
-23, and a drop at the limit in step 14. A frame that comes back from the
-backlog is offered no earlier than step 24, so the order check of a frame
-that passed through the backlog, a second exchange and a refill after a
-give-back are all beyond the depth. ``can_egress.backlog`` runs to depth 25
-so that the backlog count after a give-back applied in step 23 is checked in
-step 24. Each step from step 20 on about doubles the time, and at depth 25
-``can_egress.backlog`` took 141 s of processor time on two shared cores.
+Up to four frames arrive within the depth. A new key's join runs through the
+four stages, the key table's lookup and the tree's walk of five levels. The
+cover task reaches a drop at the limit in step 16, a give-back with the
+backlog at its limit in step 27, and a frame that joined the backlog
+entering the queue again in step 30.
+``can_egress.backlog`` runs to depth 27, so it checks the clock that starts
+a give-back but not the give-back's job in the backlog, the refill that ends
+the exchange, or the order of a frame that comes back from the backlog,
+which lie beyond it. Each step from step 25 on about doubles the time. At
+depth 27 ``can_egress.backlog`` took 195 s of processor time on one core.
+A run to depth 30, made before the look-ahead count became a port of the
+channel, passed in 968 s, past the task time-out of 600 s.
+``can_egress.backlog_reach`` took 255 s.
 
 Assertions in simulation
 ------------------------

@@ -17,9 +17,9 @@ reach: mode cover
 reach: vcd off
 reach: depth 24
 backlog: mode bmc
-backlog: depth 25
+backlog: depth 27
 backlog_reach: mode cover
-backlog_reach: depth 24
+backlog_reach: depth 32
 backlog_reach: vcd off
 timeout 600
 
@@ -33,8 +33,8 @@ backlog_reach: smtbmc bitwuzla
 
 [script]
 queue: exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2
-channel: exec -expect-return 0 -- sh small_pkg.sh kgw_pkg.sv kgw_pkg_small.sv TIME_W=14 CELL_W=4
-channel: exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2 LIST_COUNT=2 LISTS_W=2 BACKLOG_W=3 HASH_BUCKETS=2
+channel: exec -expect-return 0 -- sh small_pkg.sh kgw_pkg.sv kgw_pkg_small.sv TIME_W=8 CELL_W=4
+channel: exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2 BACKLOG_W=3 SLOTS=4 SLOT_W=2 KEY_ENTRIES=32 KEY_INDEX_W=5 KEY_COUNT_W=6 GIVEBACK_MARGIN_NS=8
 order: read_slang -DPROVE_ORDER --top kgw_can_egress_queue_formal -f files.f
 offer: read_slang -DPROVE_OFFER --top kgw_can_egress_queue_formal -f files.f
 giveback: read_slang -DPROVE_GIVEBACK --top kgw_can_egress_queue_formal -f files.f
@@ -52,6 +52,10 @@ files_backlog.f
 ../common/small_pkg.sh
 ../../rtl/pkg/kgw_pkg.sv
 ../../rtl/can_egress/kgw_can_egress_pkg.sv
+../../rtl/common/kgw_ram_1r1w.sv
+../../rtl/can_egress/kgw_can_egress_free.sv
+../../rtl/can_egress/kgw_can_egress_keys.sv
+../../rtl/can_egress/kgw_can_egress_tree.sv
 ../../rtl/can_egress/kgw_can_egress_queue.sv
 ../../rtl/can_egress/kgw_can_egress_backlog.sv
 ../../rtl/can_egress/kgw_can_egress_channel.sv

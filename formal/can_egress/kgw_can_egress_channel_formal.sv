@@ -16,11 +16,7 @@ module kgw_can_egress_channel_formal
   input logic drop_ready,
   input logic release_ready,
   input logic read_ready,
-  input logic read_header_first,
   input logic read_answer,
-  input logic link_answer,
-  input logic link_request_accept,
-  input logic job_ack,
   input logic tx_ready,
   input logic tx_status_valid,
   input logic [TX_TAG_W-1:0] tx_status_tag,
@@ -28,11 +24,10 @@ module kgw_can_egress_channel_formal
 );
 
   localparam int unsigned FRAMES = 4;
-  localparam logic [1:0] HEADER_SLOT = 2'd3;
 
   logic rst_n;
   time_t now;
-  time_t now_ahead;
+  time_t now_near;
   logic arrive_ready;
   frame_t arrive_frame;
   logic drop_valid;
@@ -45,19 +40,9 @@ module kgw_can_egress_channel_formal
   cell_t read_request_handle;
   logic [1:0] read_request_slot;
   logic read_request_accept;
-  logic header_request_valid;
-  cell_t header_request_handle;
-  logic header_request_accept;
   logic read_data_valid;
   logic [1:0] read_data_slot;
   logic [CELL_BITS-1:0] read_data;
-  logic link_request_valid;
-  cell_t link_request_handle;
-  logic link_data_valid;
-  cell_t link_data;
-  logic job_valid;
-  cell_t job_handle;
-  cell_t job_next;
   logic tx_valid;
   logic tx_first;
   logic tx_last;
@@ -71,7 +56,7 @@ module kgw_can_egress_channel_formal
   logic event_queue_full;
   logic [QUEUED_W-1:0] queued;
   logic [BACKLOG_W-1:0] backlog_count;
-  logic [LISTS_W-1:0] lists_used;
+  logic [KEY_COUNT_W-1:0] key_count;
   logic [1:0] handover_state;
   logic [TX_TAG_W-1:0] next_tag;
 
@@ -86,16 +71,16 @@ module kgw_can_egress_channel_formal
 
   assign rst_n = !first_clock;
 
-  // Advance the count by 16 ns a clock from 0, and look ahead as the unit does
+  // Advance the count by 1 ns a clock from 0, and look ahead by the margin from the next count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now <= '0;
     end else begin
-      now <= now + time_t'(16);
+      now <= now + time_t'(1);
     end
   end
 
-  assign now_ahead = now + EXCHANGE_LEAD_NS;
+  assign now_near = now + time_t'(GIVEBACK_MARGIN_NS + 1);
 
   // Keep operational high once it has risen, and the limit fixed
   logic operational_before;
@@ -118,15 +103,14 @@ module kgw_can_egress_channel_formal
 
   // Number the frames 1 to 4 in arrival order
   // The number goes in the unused upper bits of a base ID and in the first cell's handle, and a
-  // second cell takes the handle 8 above the first. The four IDs 0x000, 0x002, 0x020 and 0x022 fall
-  // into filter entries 0 and 1, two keys each, so the filter is cut to those two entries.
+  // second cell takes the handle 8 above the first. The IDs are 0x000, 0x002, 0x020 and 0x022.
   logic [2:0] next_number;
   logic arrive_go;
   logic [10:0] arrive_id;
   time_t arrive_launch;
 
   assign arrive_id = {5'd0, arrive_key[1], 3'd0, arrive_key[0], 1'b0};
-  assign arrive_launch = now - time_t'(64) + time_t'({arrive_offset, 6'd0});
+  assign arrive_launch = now - time_t'(4) + time_t'({arrive_offset, 4'd0});
 
   assign arrive_go = arrive_valid && arrive_ready;
 
@@ -155,7 +139,6 @@ module kgw_can_egress_channel_formal
   logic [FRAMES:1][1:0] frame_key;
   time_t [FRAMES:1] frame_launch;
   logic [FRAMES:1] frame_two_cells;
-  logic [FRAMES:1] frame_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,7 +150,6 @@ module kgw_can_egress_channel_formal
       frame_key[next_number] <= arrive_key;
       frame_launch[next_number] <= arrive_launch;
       frame_two_cells[next_number] <= arrive_two_cells;
-      frame_data[next_number] <= arrive_data;
     end
   end
 
@@ -175,21 +157,14 @@ module kgw_can_egress_channel_formal
   typedef struct packed {
     logic       valid;
     logic [1:0] slot;
-    cell_t      handle;
     logic [1:0] age;
   } read_t;
 
   read_t [2:0] pending;
   read_t [2:0] pending_next;
-  logic read_accepted;
   logic read_answered;
-  logic [2:0] header_number;
-  can_header_t stored_header;
-  logic [CELL_BITS-1:0] header_word;
 
-  assign header_request_accept = read_ready && header_request_valid && (read_header_first || !read_request_valid);
-  assign read_request_accept = read_ready && read_request_valid && !header_request_accept;
-  assign read_accepted = header_request_accept || read_request_accept;
+  assign read_request_accept = read_ready && read_request_valid;
   assign read_answered = pending[0].valid && (read_answer || pending[0].age == 2'd2);
 
   always_comb begin
@@ -200,12 +175,10 @@ module kgw_can_egress_channel_formal
     for (int e = 0; e < 3; e++) begin
       pending_next[e].age = pending_next[e].age + 2'd1;
     end
-    if (read_accepted) begin
+    if (read_request_accept) begin
       for (int e = 2; e >= 0; e--) begin
         if (!pending_next[e].valid && (e == 0 || pending_next[e - 1].valid)) begin
-          pending_next[e] = '{valid: 1'b1, slot: header_request_accept ? HEADER_SLOT : read_request_slot,
-                              handle: header_request_accept ? header_request_handle : read_request_handle,
-                              age: 2'd0};
+          pending_next[e] = '{valid: 1'b1, slot: read_request_slot, age: 2'd0};
         end
       end
     end
@@ -219,66 +192,9 @@ module kgw_can_egress_channel_formal
     end
   end
 
-  // Build the record header of the first cell from the frame table
-  always_comb begin
-    header_number = pending[0].handle[2:0];
-    stored_header = '0;
-    stored_header.id = {15'd0, header_number, 5'd0, frame_key[header_number][1], 3'd0, frame_key[header_number][0], 1'b0};
-    stored_header.dlc = {3'd0, frame_data[header_number]};
-    header_word = '0;
-    header_word[7:0] = frame_two_cells[header_number] ? 8'd40 : 8'd16;
-    header_word[12] = stored_header.ide;
-    header_word[11] = stored_header.fdf;
-    header_word[10] = stored_header.brs;
-    header_word[9] = stored_header.esi;
-    header_word[23:20] = stored_header.dlc;
-    header_word[36:32] = stored_header.id[28:24];
-    header_word[47:40] = stored_header.id[23:16];
-    header_word[55:48] = stored_header.id[15:8];
-    header_word[63:56] = stored_header.id[7:0];
-  end
-
   assign read_data_valid = read_answered;
   assign read_data_slot = pending[0].slot;
-  assign read_data = (pending[0].slot == HEADER_SLOT) ? header_word : '0;
-
-  // Link RAM of every cell, written on each acknowledged job, read at acceptance and answered one
-  // to three clocks later
-  cell_t [(1 << CELL_W)-1:0] link_ram;
-  logic link_pending;
-  logic [1:0] link_age;
-  cell_t link_word;
-
-  assign link_data_valid = link_pending && (link_answer || link_age == 2'd2);
-  assign link_data = link_word;
-
-  always_ff @(posedge clk) begin
-    if (job_valid && job_ack) begin
-      link_ram[job_handle] <= job_next;
-    end
-    if (!rst_n) begin
-      link_pending <= 1'b0;
-    end else if (link_request_valid && link_request_accept) begin
-      link_pending <= 1'b1;
-    end else if (link_data_valid) begin
-      link_pending <= 1'b0;
-    end
-    if (link_request_valid && link_request_accept) begin
-      link_age <= 2'd0;
-      link_word <= link_ram[link_request_handle];
-    end else begin
-      link_age <= link_age + 2'd1;
-    end
-  end
-
-  always_comb begin
-    if (!job_valid) begin
-      assume (!job_ack);
-    end
-    if (!link_request_valid || link_pending && !link_data_valid) begin
-      assume (!link_request_accept);
-    end
-  end
+  assign read_data = '0;
 
   // Follow the controller side of the handover
   logic [2:0] offered_number;
@@ -304,7 +220,7 @@ module kgw_can_egress_channel_formal
 
   assign release_number = release_cells[0][2:0];
   assign drop_number = drop_cells[0][2:0];
-  assign placed_number = u_channel.u_backlog.place_frame.cells[0][2:0];
+  assign placed_number = u_channel.s4_frame_q.cells[0][2:0];
   assign refused_number = u_channel.s4_frame_q.cells[0][2:0];
   assign release_taken = release_valid && release_ready;
   assign drop_taken = drop_valid && drop_ready;
@@ -325,7 +241,7 @@ module kgw_can_egress_channel_formal
       if (event_queue_full) begin
         dropped[refused_number] <= 1'b1;
       end
-      if (u_channel.u_backlog.place_go) begin
+      if (u_channel.apply_join) begin
         through_backlog[placed_number] <= 1'b1;
       end
       if (release_taken) begin
@@ -349,10 +265,8 @@ module kgw_can_egress_channel_formal
     for (int k = 1; k <= FRAMES; k++) begin
       held_count = held_count + 4'(held[k]);
     end
-    in_flight = 3'(u_channel.s1_valid_q && u_channel.s1_op_q != OP_REFILL)
-                + 3'(u_channel.s2_valid_q && u_channel.s2_op_q != OP_REFILL)
-                + 3'(u_channel.s3_valid_q && u_channel.s3_op_q != OP_REFILL)
-                + 3'(u_channel.s4_valid_q && u_channel.s4_op_q != OP_REFILL);
+    in_flight = 3'(u_channel.s1_valid_q) + 3'(u_channel.s2_valid_q) + 3'(u_channel.s3_valid_q)
+                + 3'(u_channel.s4_valid_q);
     inside_count = 4'(queued) + 4'(backlog_count) + 4'(u_channel.u_backlog.exchange_open_q) + 4'(in_flight)
                    + 4'(release_valid) + 4'(drop_valid);
   end
@@ -373,7 +287,7 @@ module kgw_can_egress_channel_formal
 
   always_ff @(posedge clk) begin
     backlog_before <= backlog_count;
-    giveback_before <= rst_n && u_channel.apply_giveback;
+    giveback_before <= rst_n && (u_channel.apply_giveback || u_channel.giveback_go);
   end
 
   // An earlier frame of the key with no later launch is still waiting, neither done nor dropped
@@ -419,9 +333,6 @@ module kgw_can_egress_channel_formal
       if (event_frame_out) begin
         assert (waiting[sitting_number]);
       end
-      if (header_request_valid && header_request_accept) begin
-        assert (header_request_handle < cell_t'(FRAMES + 1) && held[header_request_handle[2:0]]);
-      end
 
       // Frames of one key with no earlier launch leave in arrival order
       if (tx_valid && tx_first) begin
@@ -431,16 +342,20 @@ module kgw_can_egress_channel_formal
         assert (!released_has_earlier);
       end
 
-      // A join over the limit is refused, and dropped when the queue has no room for it
-      if (u_channel.apply_join && backlog_count >= limit) begin
-        assert (!u_channel.join_accept);
-        assert (u_channel.reroute || event_queue_full);
-        if (queued == QUEUED_W'(QUEUE_DEPTH)) begin
-          assert (event_queue_full);
-        end
+      // A frame joins below the limit and is dropped at it, and nothing else is dropped
+      if (u_channel.apply_join) begin
+        assert (backlog_count < limit);
       end
       if (event_queue_full) begin
-        assert (u_channel.apply_join && !u_channel.join_accept && waiting[refused_number]);
+        assert (u_channel.apply_backlog && u_channel.s4_op_q == OP_ARRIVE && backlog_count >= limit);
+        assert (waiting[refused_number]);
+      end
+
+      // Slots in use match the backlog's frames between jobs, and each key holds a frame
+      if (u_channel.u_backlog.job_state_q == 3'd0) begin
+        assert (u_channel.u_backlog.slots_used
+                == (SLOT_W + 1)'(backlog_count) + (SLOT_W + 1)'(u_channel.u_backlog.exchange_open_q));
+        assert ((key_count == '0) == (backlog_count == '0 && !u_channel.u_backlog.exchange_open_q));
       end
 
       // The backlog never holds more than the limit, and a give-back leaves its count unchanged
@@ -455,8 +370,9 @@ module kgw_can_egress_channel_formal
 `ifdef REACH
   always_comb begin
     if (rst_n) begin
-      cover (u_channel.apply_pop && through_backlog[u_channel.s4_frame_q.cells[0][2:0]]);
-      cover (u_channel.apply_giveback && backlog_count >= limit);
+      cover (u_channel.apply_queue && u_channel.s4_op_q == OP_REFILL
+             && through_backlog[u_channel.s4_frame_q.cells[0][2:0]]);
+      cover (u_channel.giveback_go && backlog_count >= limit);
       cover (drop_taken && backlog_count >= limit);
     end
   end

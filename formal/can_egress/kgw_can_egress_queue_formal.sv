@@ -8,11 +8,13 @@ module kgw_can_egress_queue_formal
   input logic operational,
   input logic enable,
   input time_t time_advance,
+  input time_t now_near,
   input logic start_insert,
   input logic start_giveback,
   input logic to_queue,
   input frame_t arrive_frame,
-  input time_t earliest_launch,
+  input logic root_valid,
+  input time_t root_launch,
   input logic release_ready,
   input logic read_request_accept,
   input logic read_data_valid,
@@ -39,6 +41,7 @@ module kgw_can_egress_queue_formal
   logic [1:0] release_count;
   cell_t [FRAME_CELLS-1:0] release_cells;
   logic victim_found;
+  logic victim_settled;
   frame_t victim_frame;
   logic victim_take;
   logic read_request_valid;
@@ -71,6 +74,12 @@ module kgw_can_egress_queue_formal
   // Let the count advance by less than 2^16 ns a clock and never step
   always_ff @(posedge clk) begin
     now <= now + time_t'(time_advance);
+  end
+
+  // Look ahead by at least the give-back margin from the next count, and by less than 2^16 ns more
+  always_comb begin
+    assume (time_reached(now_near, now + time_advance + time_t'(GIVEBACK_MARGIN_NS))
+            && time_reached(now + time_advance + time_t'(GIVEBACK_MARGIN_NS + 32'h10000), now_near));
   end
 
   always_comb begin
@@ -263,28 +272,31 @@ module kgw_can_egress_queue_formal
 `endif
 
 `ifdef PROVE_GIVEBACK
-  // Hold the earliest list's launch time while no operation is applied, as the backlog does
+  // Change the backlog's first frame only through a clock without it, as the backlog does
   time_t now_before;
-  time_t earliest_before;
-  logic operated_before;
+  time_t root_before;
+  logic root_valid_before;
 
   always_ff @(posedge clk) begin
     now_before <= now;
-    earliest_before <= earliest_launch;
-    operated_before <= !rst_n || stage_valid[3];
+    root_before <= root_launch;
+    root_valid_before <= rst_n && root_valid;
   end
 
   always_comb begin
-    if (!operated_before) begin
-      assume (earliest_launch == earliest_before);
+    if (root_valid_before && root_valid) begin
+      assume (root_launch == root_before);
     end
   end
 
-  // Give back only an entry that is not due, not with the controller and launching after the earliest list
+  // Give back only an entry that is not due or near it, not with the controller, and launching after
+  // the backlog's first frame
   always_comb begin
     if (rst_n && victim_take) begin
+      assert (root_valid);
       assert (!time_reached(now_before, victim_frame.launch));
-      assert (!time_reached(earliest_launch, victim_frame.launch));
+      assert (!time_reached(now + time_t'(GIVEBACK_MARGIN_NS), victim_frame.launch));
+      assert (!time_reached(root_launch, victim_frame.launch));
       if (first_in_queue && victim_frame.header.esi && !victim_frame.header.brs) begin
         assert (!marked_due[0]);
         assert (!marked_sitting[0] && !(offer_held && marked_offered[0]));
