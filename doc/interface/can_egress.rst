@@ -435,22 +435,40 @@ statistics count and ``LATE_COUNT``.
    * - ``backlog_limit``
      - A limit of 4 with a full queue, three frames dropped and counted
    * - ``giveback_limit``
-     - A limit of 3 reached before the exchange lead, three exchanges in a
-       row with the status read in every other clock, the backlog never
-       over its limit, and a frame arriving at the limit with the queue
-       full dropped
-   * - ``exchange_lead``
-     - A full queue and one backlog frame. The give-back comes in the first
-       clock in which the earliest list is at most 4,096 ns ahead of the
-       count of the previous clock
+     - A limit of 3 reached through exchanges in a row with the status read
+       in every other clock, the backlog never over its limit, and a frame
+       arriving at the limit with the queue full dropped
+   * - ``exchange_no_lead``
+     - A full queue and one earlier backlog frame, exchanged whatever its
+       lead. The entry given back goes ahead of a later frame of its key
+       in the backlog
    * - ``backlog_same_id``
-     - A frame of one ID arriving while the queue has room and an earlier
-       frame of its ID waits in the backlog, with buffer reads held off so
-       no refill takes place. The frame joins the backlog and leaves second
+     - A frame of one ID arriving after an earlier frame of its ID was
+       refilled with buffer reads held off. The refill needs no read, and
+       the frames leave in arrival order
    * - ``backlog_limit_full``
-     - A limit of 255 with 255 frames in the backlog behind a full queue of
-       later frames. The backlog count never moves by more than one in a
-       clock, and every frame is delivered
+     - A limit of 255 filled by 255 keys behind a full queue of later
+       frames. The backlog count never moves by more than one in a clock,
+       256 keys show as 255, and every frame is delivered
+   * - ``early_behind_large``
+     - A container of 40 to 123 frames, then 1 to 19 frames launching
+       494 us earlier, each exchanged into the queue and offered within one
+       clock of its launch (two seeds)
+   * - ``many_launch_lists``, ``ninth_launch``
+     - Ten and nine launch times behind a full queue, every frame offered
+       within one clock of its launch or of the previous status
+   * - ``keys_255``, ``launch_times_255``
+     - A limit of 255 filled by 255 keys, and by eight keys with 255
+       launch times, behind a full queue, with an exchange at 256 keys
+   * - ``limit_drop``
+     - A backlog at its limit drops every frame that would join, and none
+       below it
+   * - ``giveback_to_chain``
+     - An entry given back to a key with frames in the backlog leaves
+       ahead of them
+   * - ``equal_launches``
+     - Many keys with one launch time, in any order among keys and in
+       arrival order within each key
    * - ``late_local``, ``late_busy_idle``
      - Late frames and local forwards, late arrival on an idle channel and
        under a busy controller with the abort request
