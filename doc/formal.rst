@@ -524,10 +524,13 @@ Assertions in simulation
        is not retired
    * - ``kgw_can_egress_chk``
      - ``a_giveback_one``, ``a_giveback_not_due``, ``a_giveback_idle``,
-       ``a_giveback_after_earliest``
-     - A give-back takes exactly one queued entry that is not retired, not
-       due and not offered to or held by the controller, and whose launch
-       time is strictly after that of the earliest backlog list
+       ``a_giveback_not_near``, ``a_giveback_after_root``,
+       ``a_giveback_latest``
+     - A give-back takes one queued entry that is not retired, not due, not
+       within the give-back margin of its launch and not offered to or held
+       by the controller, whose launch time is strictly after that of the
+       backlog's first frame, and that no other such entry, last of its key,
+       passes in launch time or, at an equal launch, in key
    * - ``kgw_can_egress_chk``
      - ``a_offer_due``
      - With the unit operational, the channel enabled and the handover
@@ -539,20 +542,27 @@ Assertions in simulation
      - Each frame, known by its first cell, is taken while no frame holds
        that cell and leaves once, by a release or by a drop that was
        counted, and the channel holds exactly the frames taken and not yet
-       left (queue, backlog, the head frame of an open exchange, operations
-       in flight other than refills, and a waiting release or drop)
+       left (queue, backlog, the entry given back in an open exchange,
+       operations in flight, and a waiting release or drop)
    * - ``kgw_can_egress_channel_chk``
      - ``a_key_order_backlog``
      - No frame is released while an earlier frame of its key, whose launch
        time at arrival was no later, is held and not dropped
    * - ``kgw_can_egress_channel_chk``
-     - ``a_join_limit``, ``a_join_limit_full``, ``a_drop_refused``,
-       ``a_backlog_rise``, ``a_backlog_limit``
-     - A join with the backlog at its limit is refused, and dropped if the
-       queue is full, every ``event_queue_full`` is such a refusal, the
+     - ``a_join_limit``, ``a_drop_limit``, ``a_backlog_rise``,
+       ``a_backlog_limit``
+     - A frame joins the backlog only below its limit, every
+       ``event_queue_full`` is a frame for the backlog at the limit, the
        backlog count rises only to at most the limit of the clock before,
        and it exceeds the limit only after the limit was lowered below it and
        without rising since
+   * - ``kgw_can_egress_channel_chk``
+     - ``a_slots_counted``, ``a_keys_counted``, ``a_chain_order``,
+       ``a_refill_room``, ``a_giveback_full``
+     - Between backlog jobs the slots in use equal the backlog's frames and
+       its keys are no more than its frames and held exactly while frames
+       are, a chain's next frame launches no earlier than the first, a
+       refill finds a free queue entry and an exchange a full queue
 
 ``kgw_can_egress_channel_chk`` is bound into every channel. It keeps, per
 first cell, the key, the launch time and the arrival number of each frame
