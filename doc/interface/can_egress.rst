@@ -375,6 +375,10 @@ Limits
   by up to 15 clocks for each join and 40 for each exchange (a container of
   123 records for one channel with a full queue delays them by about 1,400
   clocks, 4.2 us).
+* The give-back margin of 256 ns is judged against a count looked ahead
+  from registers by three steps of the count. With a fraction in the
+  increment, an entry up to 262 ns before its launch can count as within
+  the margin and is not given back.
 * Among backlog frames with equal launch times, the order of different keys
   is not the key order, and ID order holds among the 32 queued entries only.
 * Backlog frames keep no due state, and their launch times are compared
