@@ -34,6 +34,9 @@ module kgw_can_egress_tree
   localparam int unsigned NODE_BITS = $bits(node_t);
 
   logic [LEAVES-1:0] active_q;
+  logic [2*LEAVES-1:0] subtree_active;
+  logic sibling_any_q;
+  logic sibling_any;
   logic busy_q;
   logic [LEAF_W-1:0] leaf_q;
   logic [NODE_W-1:0] walk_node_q;
@@ -69,6 +72,25 @@ module kgw_can_egress_tree
   assign rd_en = accept || (busy_q && !last);
   assign rd_addr = accept ? {1'b1, update_leaf ^ LEAF_W'(1)} : (walk_node_q >> 1) ^ NODE_W'(1);
 
+  // Note whether the sibling's subtree holds an active leaf
+  // The walk uses a word only while this holds, as the walk that set the leaf wrote the word. A
+  // word never written reads as unknown in four-state simulation, and this bit is known from reset.
+  always_comb begin
+    subtree_active = '0;
+    subtree_active[2*LEAVES-1:LEAVES] = active_q;
+    for (int node = LEAVES - 1; node >= 1; node--) begin
+      subtree_active[node] = subtree_active[2*node] || subtree_active[2*node+1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy_q && !last) begin
+      sibling_any_q <= subtree_active[(walk_node_q >> 1) ^ NODE_W'(1)];
+    end
+  end
+
+  assign sibling_any = level_q[0] ? active_q[leaf_q ^ LEAF_W'(1)] : sibling_any_q;
+
   kgw_ram_1r1w #(
       .DEPTH(2 * LEAVES),
       .WIDTH(NODE_BITS)
@@ -86,7 +108,8 @@ module kgw_can_egress_tree
   // A word counts only while its leaf is active and lies in the sibling's subtree, so the RAM
   // needs no clearing after reset.
   assign sibling = node_t'(rd_data);
-  assign sibling_valid = active_q[sibling.leaf] && ((sibling.leaf ^ leaf_q ^ level_q) & mask_q) == '0;
+  assign sibling_valid = sibling_any && active_q[sibling.leaf]
+                         && ((sibling.leaf ^ leaf_q ^ level_q) & mask_q) == '0;
 
   // Keep the earlier of the two, the left one on a tie
   always_comb begin

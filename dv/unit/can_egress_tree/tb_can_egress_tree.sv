@@ -823,6 +823,14 @@ module tb;
     end
   endtask
 
+  // Random updates on the RAM as it powers up, unknown in four-state simulation
+  task automatic test_tree_power_up();
+    tree_reset_model();
+    tree_check_root("tree: after reset");
+    tree_random_updates(1500, time_t'($urandom), 32'd100000, 30);
+    tree_report("tree_power_up");
+  endtask
+
   // Every leaf active, values changed in place, then every leaf removed
   task automatic test_tree_full();
     int order[$];
@@ -1022,6 +1030,7 @@ module tb;
       "tree_wrap": test_tree_wrap();
       "tree_refill": test_tree_refill();
       "tree_reset": test_tree_reset();
+      "tree_power_up": test_tree_power_up();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
