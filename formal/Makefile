@@ -7,7 +7,7 @@ CELL_FABRIC_TASKS := ownership tracking bound reach
 FRER_TASKS := once reach
 BUF_MGR_TASKS := free_list admission ownership reach
 EGRESS_SCHED_TASKS := express hold hold_short reach hold_reach
-CAN_EGRESS_TASKS := order offer giveback reach backlog backlog_reach
+CAN_EGRESS_TASKS := order offer giveback reach backlog backlog_reach tree8 tree16 tree_reach
 
 UNITS := cell_fabric frer buf_mgr egress_sched can_egress
 JOBS := $(addprefix cell_fabric.,$(CELL_FABRIC_TASKS)) \

@@ -5,6 +5,9 @@ giveback queue
 reach queue
 backlog channel
 backlog_reach channel
+tree8 tree
+tree16 tree
+tree_reach tree
 
 [options]
 order: mode bmc
@@ -21,6 +24,13 @@ backlog: depth 27
 backlog_reach: mode cover
 backlog_reach: depth 32
 backlog_reach: vcd off
+tree8: mode prove
+tree8: depth 12
+tree16: mode prove
+tree16: depth 9
+tree_reach: mode cover
+tree_reach: depth 24
+tree_reach: vcd off
 timeout 600
 
 [engines]
@@ -30,6 +40,7 @@ giveback: abc bmc3
 reach: smtbmc bitwuzla
 backlog: abc bmc3
 backlog_reach: smtbmc bitwuzla
+tree: smtbmc bitwuzla
 
 [script]
 queue: exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2
@@ -44,11 +55,18 @@ backlog_reach: read_slang -DREACH --top kgw_can_egress_channel_formal -f files_b
 queue: prep -top kgw_can_egress_queue_formal
 channel: prep -top kgw_can_egress_channel_formal
 channel: setundef -init -zero
+tree: exec -expect-return 0 -- sh small_pkg.sh kgw_pkg.sv kgw_pkg_small.sv TIME_W=8
+tree8: read_slang -DPROVE_TREE --top kgw_can_egress_tree_formal -f files_tree.f
+tree16: read_slang -DPROVE_TREE -DTREE_16 --top kgw_can_egress_tree_formal -f files_tree.f
+tree_reach: read_slang -DREACH --top kgw_can_egress_tree_formal -f files_tree.f
+tree: prep -top kgw_can_egress_tree_formal
+tree: memory_map
 opt -full
 
 [files]
 files.f
 files_backlog.f
+files_tree.f
 ../common/small_pkg.sh
 ../../rtl/pkg/kgw_pkg.sv
 ../../rtl/can_egress/kgw_can_egress_pkg.sv
@@ -59,5 +77,8 @@ files_backlog.f
 ../../rtl/can_egress/kgw_can_egress_queue.sv
 ../../rtl/can_egress/kgw_can_egress_backlog.sv
 ../../rtl/can_egress/kgw_can_egress_channel.sv
+../../rtl/common/kgw_ram_1r1w.sv
+../../rtl/can_egress/kgw_can_egress_tree.sv
 kgw_can_egress_queue_formal.sv
 kgw_can_egress_channel_formal.sv
+kgw_can_egress_tree_formal.sv
