@@ -77,8 +77,6 @@ files_tree.f
 ../../rtl/can_egress/kgw_can_egress_queue.sv
 ../../rtl/can_egress/kgw_can_egress_backlog.sv
 ../../rtl/can_egress/kgw_can_egress_channel.sv
-../../rtl/common/kgw_ram_1r1w.sv
-../../rtl/can_egress/kgw_can_egress_tree.sv
 kgw_can_egress_queue_formal.sv
 kgw_can_egress_channel_formal.sv
 kgw_can_egress_tree_formal.sv
