@@ -74,14 +74,4 @@ package kgw_can_egress_pkg;
     return bytes[6:2] + 5'(bytes[1:0] != 2'd0);
   endfunction
 
-  // Cells of a record of the given length
-  function automatic logic [1:0] record_cells(input logic [7:0] length);
-    if (length > 8'd64) begin
-      return 2'd3;
-    end else if (length > 8'd32) begin
-      return 2'd2;
-    end
-    return 2'd1;
-  endfunction
-
 endpackage
