@@ -7,9 +7,9 @@ unpacker arrive on the scheduled virtual channel with a launch time. Local
 forwards from CAN ingress arrive on the best-effort virtual channel with
 ``local_forward`` set. Each channel keeps a queue of 32 entries sorted by ID
 in flops and offers its controller the first eligible entry in ID order.
-Frames that do not fit in the queue wait in the channel's backlog, which is
-kept in the frames' own buffer cells and chained through the link RAM of the
-buffer manager.
+Frames that do not fit in the queue wait in the channel's backlog, which
+keeps each frame's descriptor in a slot of its own and the frames of each key
+in arrival order.
 
 Ports
 -----
@@ -45,8 +45,8 @@ Ports
      - One packet per record, head descriptor ``desc_can_egress_t``
    * - ``buffer``
      - ``kgw_buf_if.client``
-     - Cell reads, link writes, link reads and frees. The unit allocates and
-       writes no cell
+     - Cell reads and frees. The unit allocates and writes no cell, and its
+       link requests are tied low
    * - ``can_tx_*``
      - out/in
      - One transmit handover per channel, described below
@@ -104,105 +104,89 @@ An arriving frame joins the channel's backlog instead of the queue when the
 queue holds 32 entries or the backlog holds any frame. Otherwise it enters
 the queue.
 
-The backlog is a set of up to eight lists per channel, one per launch time,
-ordered by launch time. A frame in a list keeps its cells, and its first
-cell's link points to its second cell, its second to its third, and its last
-cell's link to the first cell of the next frame of the list. A frame joins a
-list as follows, where *L* is its launch time after the hash rule below:
+The backlog keeps the frames of each key in a chain in the order in which
+they joined, the first frame of a chain being the oldest. A frame that joins
+takes the later of its own launch time and that of the last frame of its key
+that the channel holds, in the queue or in the backlog, and goes to the end of
+its key's chain. Launch times therefore never fall along a chain, and frames
+of one key leave the channel in arrival order whatever their launch times.
+Frames of different keys never change each other's launch times.
 
-#. If *L* has been reached and some list's launch time has been reached, the
-   frame goes to the tail of the list with the latest launch time that has
-   been reached, and takes that list's launch time.
-#. Otherwise, if a list has launch time *L*, the frame goes to its tail.
-#. Otherwise, if fewer than eight lists are in use, a new list with launch
-   time *L* is opened.
-#. Otherwise the frame finds no list.
-
-A frame that finds no list, or finds the backlog already holding
-``BACKLOG_LIMIT`` frames, enters the queue instead if the queue holds fewer
-than 32 entries and the hash rule below did not apply to it. Otherwise it is
-dropped, counted with ``DROP_TX_QUEUE_FULL``, and its cells are freed. A late
-frame that is dropped is counted late as well.
-
-Each channel keeps a filter of 16 entries indexed by a hash of the key::
-
-   hash = key[3:0] ^ key[7:4] ^ key[11:8] ^ key[15:12] ^ key[19:16]
-          ^ key[23:20] ^ key[27:24] ^ {2'b00, key[29:28]}
-
-An entry counts the frames of its hash in the backlog. Since the count was
-last zero, it also keeps the key of the first frame that joined, a mark that
-is set when a frame with another key joins, and the latest time *L* of a
-joining frame. A frame that joins the backlog while the entry of its
-hash has a count above zero, and either the mark is set or the kept key is
-its own, takes the later of its launch time (after the queue rule above) and
-the entry's launch time. An entry given back counts like a joining frame,
-and a frame that leaves the backlog lowers the count. Frames with one key
-therefore never pass each other between queue and backlog. A frame is
-delayed by a frame of another key only when their hashes are equal and the
-mark is set, which happens more often the more keys the backlog holds.
+A frame that would join while the backlog holds ``BACKLOG_LIMIT`` frames or
+more is dropped, counted with ``DROP_TX_QUEUE_FULL``, and its cells are
+freed. A late frame that is dropped
+is counted late as well. No frame is dropped for any other reason while the
+backlog is below its limit, whatever the number of keys and launch times it
+holds.
 
 Refill and exchange
 -------------------
 
-The backlog gives up its frames from the list with the earliest launch time,
-from the head of that list. The unit reads the head frame's first cell and
-its links ahead of need, so the frame is ready to enter the queue. Whenever
-the queue holds fewer than 32 entries and the backlog holds a frame, the
-ready head frame enters the queue by the queue rules, with the list's launch
-time as its own, and leaves the backlog. The offer in the clock after a
+The backlog gives up its frames from the first frames of the chains, the one
+with the earliest launch time first. Whenever the queue holds fewer than 32
+entries and the backlog holds a frame, that frame enters the queue by the
+queue rules and leaves the backlog. The order among first frames with equal
+launch times and different keys is free. The offer in the clock after a
 "done" status is chosen among the entries already queued. The backlog frame
-that refills the freed entry competes from the following offer.
+that refills the freed entry competes from a later offer.
 
-A frame not yet due must not hold a queue entry that a due frame needs. When
-the queue holds 32 entries and the earliest list's launch time is at most
-4,096 ns ahead of the count of the previous clock, one entry is given back to
-the backlog if the channel has fewer than eight lists in use and fewer than
-255 backlog frames, and an entry qualifies. A qualifying entry:
+A frame not yet due must not hold a queue entry that an earlier frame in the
+backlog needs. When the queue holds 32 entries and the earliest first frame of
+the backlog has a launch time strictly before that of a qualifying entry, the
+qualifying entry with the latest launch time is given back to the backlog
+(of several with that launch time, the one with the highest key) and the
+backlog frame enters the queue in its place. A qualifying entry:
 
-* is not due,
-* has a launch time strictly after that of the earliest list,
+* is not due, and its launch time is more than 256 ns after the count,
+* has a launch time strictly after that of the backlog frame,
 * is the last queued entry with its key, and
 * is not offered to or held by the controller.
 
-Of the qualifying entries, the one with the highest key is given back. It
-goes to the head of the list with its launch time, or opens a new list, and
-it counts for the filter of its hash like a joining frame. The head of the
-earliest list then enters the queue in its place. An entry that is due, or
-sits in the controller, is never given back, and an exchange never takes
-back the frame it just placed.
+The exchange takes place as soon as these hold, however far ahead the launch
+times lie. The entry given back becomes the first frame of its key's chain,
+ahead of the frames of its key that joined after it, and keeps its launch
+time. From the clock in which it is chosen it is no longer offered. An entry
+that is due, or sits in the controller, is never given back, and an exchange
+never takes back the frame it just placed.
 
 An exchange changes the backlog count in neither of its two steps, because
-it moves frames that the channel already holds and the frames of queue and
-backlog together do not grow. The entry given back takes over the count of
-the head frame from the clock it is placed in its list, and the head frame
-is no longer counted when it enters the queue. The count therefore stays at
-or below ``BACKLOG_LIMIT`` in every clock of an exchange. Between the two
-steps the lists hold one frame more than the count, and the channel takes no
-operation other than the removal of an entry whose "done" status was taken.
+it moves frames that the channel already holds. The entry given back takes
+over the count of the backlog frame, and the backlog frame is no longer
+counted when it enters the queue. The count therefore stays at or below
+``BACKLOG_LIMIT`` in every clock of an exchange.
 
 ID order holds among the 32 queued entries only. When more than 32 frames of
 one channel are due at once, the queue offers its lowest key each time the
 controller is free, and backlog frames enter the queue as entries free, in
-launch-time order and, within one launch time, in the order in which they
-joined their list. An entry given back joins its list ahead of the frames
-already in it.
+launch-time order.
+
+The first frame of the backlog is read ahead, so a refill queues it, and
+makes it eligible if due, at most 6 clocks after the clock in which a queue
+entry frees. The next first frame is then ready at most 16 clocks after the
+entry freed, so frames leave the backlog in a row at one every 16 clocks. An
+exchange queues the backlog frame at most 40 clocks after the clock in which
+its condition first holds, and a frame that joins the backlog takes at most
+15 clocks, both counted from the end of an operation already under way (at
+most 40 clocks). Because the queue holds the earliest frames of the channel
+once these operations are done, a due frame waits in the backlog only while
+32 due entries are queued, that is while the controller is busy, and for the
+refills after "done" statuses that leave fewer than 32.
 
 Intake
 ------
 
-Each channel serves one operation at a time in a pipeline of four clocks:
-an arriving frame, a refill, an exchange, or the removal of an entry whose
-"done" status was taken. Removal goes first, then the exchange, then the
-refill, then an arriving frame, so a channel takes a new frame at most once
-every four clocks. One shared intake stage takes complete frames from the
-two virtual channels in the order in which their tail flits were accepted
-(the scheduled one first when both came in one clock), and hands each frame
-to its channel's pipeline. Arrival order in this chapter is that order. The
-intake stage waits while that channel is busy, so one busy channel can delay
-frames for the others by a few clocks. On an idle channel whose backlog is
-empty, a frame is in the queue, and eligible if due, seven clocks after its
-tail flit is accepted. A frame that finds no list and takes a queue entry
-instead needs one clock more.
+Each channel serves one operation at a time: an arriving frame, a refill, an
+exchange, or the removal of an entry whose "done" status was taken. Removal
+goes first, then the exchange, then the refill, then an arriving frame. A
+frame that enters the queue takes four clocks, so a channel takes a new frame
+at most once every four clocks, and a frame that joins the backlog takes 15.
+One shared intake stage takes complete frames from the two virtual channels in
+the order in which their tail flits were accepted (the scheduled one first
+when both came in one clock), and hands each frame to its channel's pipeline.
+Arrival order in this chapter is that order. The intake stage waits while that
+channel is busy, so one busy channel can delay frames for the others (Limits).
+On an idle channel whose backlog is empty, a frame is in the queue, and
+eligible if due, seven clocks after its tail flit is accepted.
 
 A frame for channel 6 or 7 is dropped with ``DROP_MALFORMED``, counted at
 that index, and its cells are freed.
@@ -314,8 +298,8 @@ answered in the clock after it is accepted.
      - 0
      - Bits 5:0 queued entries, bits 9:8 handover state (0 idle, 1 header
        offered, 2 payload, 3 waiting for status), bit 11 abort request,
-       bits 15:12 next tag, bits 23:16 backlog frames, bits 27:24 lists in
-       use
+       bits 15:12 next tag, bits 23:16 backlog frames, bits 31:24 keys
+       with frames in the backlog (256 shows as 255 during an exchange)
 
 A write to ``CONTROL`` or ``BACKLOG_LIMIT`` takes effect in the clock after
 the unit accepts it, which is the clock of its ``resp_valid`` and one clock
@@ -337,7 +321,7 @@ at three cells a frame.
 Reset
 -----
 
-A reset clears every queue, list, filter count, tag counter and register.
+A reset clears every queue, backlog, key count, tag counter and register.
 Cells held at the reset are not freed by the unit, because the buffer
 manager's init sweep returns every cell to the free list. After the sweep,
 in the first clock that ``operational`` is high, the unit accepts a flit and
@@ -366,7 +350,7 @@ Statistics
    * - ``STAT_LATE``
      - Frame arrived at or after its launch time
    * - ``DROP_TX_QUEUE_FULL``
-     - Frame over ``BACKLOG_LIMIT``, or no list for its launch time
+     - Frame that would join a backlog at ``BACKLOG_LIMIT`` (Backlog)
    * - ``DROP_MALFORMED``
      - Frame for channel 6 or 7 (index 6 or 7)
 
@@ -378,40 +362,54 @@ Limits
 ------
 
 * A packet with more than three flits keeps only its first three cells.
-* A channel's backlog holds frames of at most eight launch times. A due frame
-  that joins shares the latest list already reached, so the limit applies to
-  launch times still ahead, and a frame of a ninth launch time is dropped
-  when the queue is full or the hash rule applied to it.
-* An exchange needs fewer than eight lists in use. With eight lists in use
-  and a full queue, a due backlog frame waits until an entry frees.
-* An exchange also needs fewer than 255 backlog frames, because until its
-  refill is applied the lists hold one frame more than the count, and a
-  filter entry counts to at most 255. With ``BACKLOG_LIMIT`` at 255, a full
-  backlog and a full queue, a due backlog frame waits until an entry frees.
-* With many keys in the backlog most filter entries carry the mark, so a
-  frame that arrives for an earlier launch than a large waiting container
-  is often delayed to that container's launch time.
-* Backlog lists and filter entries keep no due state, and their launch times
-  are compared only as wrap-safe differences. A list counts as reached only
-  while the count is less than 2\ :sup:`31` ns past its launch, and a frame
-  that joins 2\ :sup:`31` ns or more after the launch of a list still held
-  can be placed ahead of that list. Frames held in the backlog for longer
-  than about 2.1 s, by a disabled channel or a bus that is held, can
-  therefore leave out of launch order.
+* A frame that joins the backlog behind a full queue less than 95 clocks
+  (285 ns) before its launch time, the longest wait for an operation under
+  way, its join and its exchange, can be offered after its launch. A burst of
+  such frames needs up to 55 clocks of lead for each.
+* Frames leave the backlog at one every 16 clocks at most. When more than 32
+  frames of a channel are due and the controller answers each frame faster
+  than that, the queue runs out of due entries, and after a "done" the idle
+  controller waits up to 16 clocks for the next backlog frame.
+* The intake stage waits while a channel is busy, so a channel whose frames
+  join the backlog or are exchanged delays the frames of the other channels
+  by up to 15 clocks for each join and 40 for each exchange (a container of
+  123 records for one channel with a full queue delays them by about 1,400
+  clocks, 4.2 us).
+* The give-back margin of 256 ns is judged against a count looked ahead
+  from registers by three steps of the count. With a fraction in the
+  increment, an entry up to 262 ns before its launch can count as within
+  the margin and is not given back.
+* Among backlog frames with equal launch times, the order of different keys
+  is not the key order, and ID order holds among the 32 queued entries only.
+* Backlog frames keep no due state, and their launch times are compared
+  only as wrap-safe differences. Frames held in the backlog for longer than
+  about 2.1 s, by a disabled channel or a bus that is held, can therefore
+  leave out of launch order.
 
 Verification
 ------------
 
 A checker, ``kgw_can_egress_chk``, is bound into every instance. It keeps its
 own bitmap of the cells that the unit holds, from the flits it accepts to the
-frees, and reports a cell that arrives twice, a free, read or link access of a
-cell that the unit does not hold, and a request that changes before it is
-taken. It checks that each queue stays sorted by key with non-decreasing
-launch times among equal keys, that each channel's lists are packed, counted
-and sorted by launch time, that no header beat is offered while a frame sits
-in the controller, and that each accepted header beat carries the next tag.
-It also checks that the backlog count exceeds ``BACKLOG_LIMIT`` only after
-the limit was lowered below it, and never rises while it does.
+frees, and reports a cell that arrives twice, a free or read of a cell that
+the unit does not hold, any link request, and a request that changes before
+it is taken. It checks that each queue stays sorted by key with
+non-decreasing launch times among equal keys, that no header beat is offered
+while a frame sits in the controller, and that each accepted header beat
+carries the next tag. An entry given back must be the last queued entry of
+its key, neither due, within 256 ns of its launch nor offered or held, must
+launch after the backlog's first frame, and must have the latest launch of the
+qualifying entries.
+
+A second checker is bound into every channel. It follows each frame from its
+arrival to its release or drop and checks that frames of one key leave in
+arrival order. Between backlog operations, the slots in use must equal the
+backlog's frames and the keys in the backlog must be no more than its frames.
+Launch times must not fall from a chain's first frame to the next, a refill
+must find a free queue entry, an exchange must find a full one, and a frame
+must join only below ``BACKLOG_LIMIT`` and be dropped only at it. The backlog
+count may exceed ``BACKLOG_LIMIT`` only after the limit was lowered below it,
+and it never rises while it does.
 
 The unit testbench (``dv/unit/can_egress``) predicts every handover from its
 own model of this chapter. It checks payloads and cell frees against the
@@ -441,22 +439,40 @@ statistics count and ``LATE_COUNT``.
    * - ``backlog_limit``
      - A limit of 4 with a full queue, three frames dropped and counted
    * - ``giveback_limit``
-     - A limit of 3 reached before the exchange lead, three exchanges in a
-       row with the status read in every other clock, the backlog never
-       over its limit, and a frame arriving at the limit with the queue
-       full dropped
-   * - ``exchange_lead``
-     - A full queue and one backlog frame. The give-back comes in the first
-       clock in which the earliest list is at most 4,096 ns ahead of the
-       count of the previous clock
+     - A limit of 3 reached through exchanges in a row with the status read
+       in every other clock, the backlog never over its limit, and a frame
+       arriving at the limit with the queue full dropped
+   * - ``exchange_no_lead``
+     - A full queue and one earlier backlog frame, exchanged whatever its
+       lead. The entry given back goes ahead of a later frame of its key
+       in the backlog
    * - ``backlog_same_id``
-     - A frame of one ID arriving while the queue has room and an earlier
-       frame of its ID waits in the backlog, with buffer reads held off so
-       no refill takes place. The frame joins the backlog and leaves second
+     - A frame of one ID arriving after an earlier frame of its ID was
+       refilled with buffer reads held off. The refill needs no read, and
+       the frames leave in arrival order
    * - ``backlog_limit_full``
-     - A limit of 255 with 255 frames in the backlog behind a full queue of
-       later frames. The backlog count never moves by more than one in a
-       clock, and every frame is delivered
+     - A limit of 255 filled by 255 keys behind a full queue of later
+       frames. The backlog count never moves by more than one in a clock,
+       256 keys show as 255, and every frame is delivered
+   * - ``early_behind_large``
+     - A container of 40 to 123 frames, then 1 to 19 frames launching
+       494 us earlier, each exchanged into the queue and offered within one
+       clock of its launch (two seeds)
+   * - ``many_launch_lists``, ``ninth_launch``
+     - Ten and nine launch times behind a full queue, every frame offered
+       within one clock of its launch or of the previous status
+   * - ``keys_255``, ``launch_times_255``
+     - A limit of 255 filled by 255 keys, and by eight keys with 255
+       launch times, behind a full queue, with an exchange at 256 keys
+   * - ``limit_drop``
+     - A backlog at its limit drops every frame that would join, and none
+       below it
+   * - ``giveback_to_chain``
+     - An entry given back to a key with frames in the backlog leaves
+       ahead of them
+   * - ``equal_launches``
+     - Many keys with one launch time, in any order among keys and in
+       arrival order within each key
    * - ``late_local``, ``late_busy_idle``
      - Late frames and local forwards, late arrival on an idle channel and
        under a busy controller with the abort request
@@ -484,3 +500,32 @@ statistics count and ``LATE_COUNT``.
        seeds)
 
 ``python3 dv/run_tests.py --only can_egress/`` runs them.
+
+A channel timing testbench (``dv/unit/can_egress_timing``) drives one channel
+with frames without data at 3 ns a clock and measures the figures of "Refill
+and exchange" against their bounds. ``python3 dv/run_tests.py --only
+can_egress_timing/`` runs it.
+
+.. list-table:: Channel clock figures
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Measured
+     - Bound
+   * - ``join``
+     - Frame taken to the end of its join, new key / key in the backlog
+     - 15 / 7 clocks
+     - 15
+   * - ``refill``
+     - Queue entry freed to the read-ahead frame queued
+     - 6 clocks
+     - 6
+   * - ``refill``
+     - Queue entry freed to the next first frame ready, and refills in a row
+     - 14 clocks
+     - 16
+   * - ``exchange``
+     - Condition first holding to the backlog frame queued
+     - 26 clocks
+     - 40
