@@ -59,7 +59,15 @@ checker it belongs to.
    * - Receive model (``rx_model.sv``)
      - Every container the ports pass or discard, the FRER verdicts, the
        stream filters and meters, and every CAN egress handover with its
-       beats, tag, ID order, launch and the bound on its offer time. A
+       beats, tag, ID order, launch and the bound on its offer time. The
+       model places each frame in the queue or in its key's backlog chain
+       by the CAN egress chapter (Backlog, Refill and exchange), drops a
+       frame only at the backlog limit, and bounds each refill and exchange
+       by the clock figures given there and under Limits. Where the chapter
+       leaves the order of equal launch times free, the frames of that
+       launch time form a pool that holds a known number of queue entries,
+       and the model accepts any of them. A channel that stays idle while a
+       frame or a pool's entry is surely queued and due is an error. A
        stimulus whose outcome the specification leaves open counts as an
        error too, because the test then checks nothing.
    * - Host model (``ref_host.sv``)
@@ -147,6 +155,10 @@ comparison is the check.
      - Receive model
      - Predictions. The receive wrap-up compares them with the statistics
        counters and the unpacker and CAN egress registers.
+   * - ``pools_formed``
+     - Receive model
+     - Launch times at which the backlog may give queue entries to any of
+       several keys. The ID order and idle channel checks cover their frames.
    * - ``unmapped``
      - Receive model
      - Events that name no counter of the statistics map. Compared with

@@ -42,14 +42,20 @@ package kgw_rx_pkg;
   localparam longint LAUNCH_AHEAD_NS = 64'h7FFF_FFFF;
   localparam longint LAUNCH_BEHIND_NS = 64'h4000_0000;
 
-  // A frame refilled from the backlog is surely in the queue this many clocks after its entry freed. The
-  // earliest backlog list takes a queue entry by exchange once its launch is at most EXCHANGE_AHEAD_NS ahead.
-  localparam int REFILL_CLOCKS = 12;
-  localparam int EXCHANGE_AHEAD_NS = 4096;
-  localparam int BACKLOG_LISTS = 8;
+  // Latest clocks of the backlog operations. A refill queues its frame REFILL_CLOCKS after the entry freed, and
+  // the next one is ready REFILL_ROW_CLOCKS after it. A join and an exchange are counted from the end of an
+  // operation that may be under way.
+  localparam int REFILL_CLOCKS = 6;
+  localparam int REFILL_ROW_CLOCKS = 16;
+  localparam int JOIN_CLOCKS = 15;
+  localparam int EXCHANGE_CLOCKS = 40;
+  localparam int UNDER_WAY_CLOCKS = 40;
 
-  // No exchange at this many backlog frames, the largest count CHANNEL_STATUS can show
-  localparam int EXCHANGE_BACKLOG_MAX = 255;
+  // Clocks from the handover of a frame on an idle channel to its queue entry
+  localparam int ENTRY_CLOCKS = 7;
+
+  // An entry this close to its launch is never given back
+  localparam int GIVE_BACK_MARGIN_NS = 256;
 
   // Clocks from a container's last beat to the end of its first pass, before the per-record and per-cell time
   localparam int FIRST_PASS_CLOCKS = 150;
@@ -79,7 +85,17 @@ package kgw_rx_pkg;
     return ide ? {id[28:18], 1'b1, id[17:0]} : {id[10:0], 1'b0, 18'b0};
   endfunction
 
-  // Index of the backlog filter
+  // Wrap-safe order of launch times: a strictly before b
+  function automatic bit launch_before(bit [31:0] a, bit [31:0] b);
+    bit [31:0] difference = a - b;
+    return difference[31];
+  endfunction
+
+  function automatic bit [31:0] later_launch(bit [31:0] a, bit [31:0] b);
+    return launch_before(a, b) ? b : a;
+  endfunction
+
+  // Hash of a key over 16 groups, which tests use to spread their IDs
   function automatic bit [3:0] key_hash(bit [29:0] key);
     return key[3:0] ^ key[7:4] ^ key[11:8] ^ key[15:12] ^ key[19:16] ^ key[23:20] ^ key[27:24] ^ {2'b00, key[29:28]};
   endfunction
@@ -376,6 +392,42 @@ package kgw_rx_pkg;
     OFFER_ON_ARRIVAL = 3
   } offer_timing_e;
 
+  // Place of a held frame. A frame in a pool is one of several of one launch time whose queue entries the
+  // backlog may have given to any of them.
+  typedef enum int {
+    PLACE_QUEUE = 0,
+    PLACE_BACKLOG = 1,
+    PLACE_POOL = 2
+  } place_e;
+
+  // Frames of one launch time and channel, of which a known number hold queue entries
+  class rx_pool;
+    bit [31:0] launch;
+    int        slots;
+
+    // Clock by which each slot's frame is surely queued, earliest first
+    longint    ready[$];
+
+    function void add(longint clock);
+      ready.push_back(clock);
+      ready.sort();
+      slots++;
+    endfunction
+
+    // Drop the earliest slot, which is the one a frame offered or given back may have held
+    function longint take();
+      longint first = ready.pop_front();
+      slots--;
+      return first;
+    endfunction
+
+    function int settled(longint clock);
+      int count = 0;
+      foreach (ready[i]) if (ready[i] <= clock) count++;
+      return count;
+    endfunction
+  endclass
+
   // One frame held by CAN egress, in its queue or its backlog
   class rx_tx_entry;
     int            channel;
@@ -399,10 +451,12 @@ package kgw_rx_pkg;
     bit [31:0]     own_launch;
     bit [31:0]     launch;
 
-    // Queue or backlog, the clock from which a queued frame is surely there, and the place in its backlog list
-    bit            queued;
+    // Queue, backlog or pool, and the clocks by which the frame has surely joined the backlog and entered the
+    // queue
+    place_e        place;
+    bit            through_backlog;
+    longint        joined_clock = -1;
     longint        queued_clock = -1;
-    longint        order;
 
     // Clocks of arrival (earliest and latest), eligibility, offer and status
     longint        arrival_clock;
@@ -486,16 +540,25 @@ package kgw_rx_pkg;
     longint        offer_on_hold_ns[NUM_CAN];
     bit            offer_on_hold_first[NUM_CAN];
 
-    // CAN egress queue, backlog and handover per channel
+    // CAN egress queue, backlog and handover per channel. The backlog array holds the pools' frames too.
     rx_tx_entry    queue[NUM_CAN][$];
     rx_tx_entry    backlog[NUM_CAN][$];
-    int            filter_count[NUM_CAN][16];
-    bit [31:0]     filter_launch[NUM_CAN][16];
-    bit [29:0]     filter_key[NUM_CAN][16];
-    bit            filter_mark[NUM_CAN][16];
-    longint        head_order;
-    longint        tail_order;
+    rx_pool        pools[NUM_CAN][$];
+    bit            changed[NUM_CAN];
     int            tx_queue_full[NUM_CAN];
+
+    // Latest clocks of the intake stage and of each channel's operations, the next refill and the last free
+    longint        intake_free;
+    longint        busy_until[NUM_CAN];
+    longint        exchange_until[NUM_CAN];
+    longint        refill_ready[NUM_CAN];
+    longint        refill_until[NUM_CAN];
+    longint        last_free[NUM_CAN];
+
+    // Refills that may still be under way, and drops that a refill before the join would have avoided
+    longint        refill_bounds[NUM_CAN][$];
+    longint        drop_open[NUM_CAN][$];
+    bit            idle_reported[NUM_CAN];
     handover_e     state[NUM_CAN];
     rx_tx_entry    current[NUM_CAN];
     int            words_left[NUM_CAN];
@@ -530,6 +593,7 @@ package kgw_rx_pkg;
     int            queue_resyncs;
     int            given_back;
     int            backlog_entered;
+    int            pools_formed;
     int            aborts_seen[NUM_CAN];
     int            frer_verdicts[3];
     int            verbose = 1;
@@ -575,10 +639,20 @@ package kgw_rx_pkg;
         started_clock[c] = -1;
         offer_on_hold[c] = null;
       end
+      intake_free = clock;
       foreach (queue[c]) begin
         queue[c].delete();
         backlog[c].delete();
-        foreach (filter_count[c][h]) filter_count[c][h] = 0;
+        pools[c].delete();
+        refill_bounds[c].delete();
+        drop_open[c].delete();
+        changed[c] = 1'b0;
+        busy_until[c] = clock;
+        exchange_until[c] = clock;
+        refill_ready[c] = clock;
+        refill_until[c] = clock;
+        last_free[c] = clock;
+        idle_reported[c] = 1'b0;
         state[c] = HANDOVER_IDLE;
         current[c] = null;
         next_tag[c] = '0;
@@ -995,111 +1069,399 @@ package kgw_rx_pkg;
       enqueue(copy, window_ns / CLOCK_NS);
     endfunction
 
-    // Latest queued entry of a key
+    // Frames of a key: the latest queued, the first waiting in the backlog, and the latest held
     function rx_tx_entry last_queued(int c, bit [29:0] key);
       rx_tx_entry last;
       foreach (queue[c][i]) if (queue[c][i].key == key && (last == null || queue[c][i].serial > last.serial)) last = queue[c][i];
       return last;
     endfunction
 
-    // Backlog lists: the frames of one launch time, in their order field
-    function int lists_in_use(int c);
-      int seen[bit [31:0]];
-      foreach (backlog[c][i]) seen[backlog[c][i].launch] = 1;
+    function rx_tx_entry first_waiting(int c, bit [29:0] key);
+      rx_tx_entry first;
+      foreach (backlog[c][i]) if (backlog[c][i].key == key && (first == null || backlog[c][i].serial < first.serial)) first = backlog[c][i];
+      return first;
+    endfunction
+
+    function rx_tx_entry last_held(int c, bit [29:0] key);
+      rx_tx_entry last = last_queued(c, key);
+      foreach (backlog[c][i]) if (backlog[c][i].key == key && (last == null || backlog[c][i].serial > last.serial)) last = backlog[c][i];
+      return last;
+    endfunction
+
+    // Queue entries and backlog frames, with the slots of the pools counted as queued
+    function int pool_slots(int c);
+      int slots = 0;
+      foreach (pools[c][p]) slots += pools[c][p].slots;
+      return slots;
+    endfunction
+
+    function int queued_count(int c);
+      return queue[c].size() + pool_slots(c);
+    endfunction
+
+    function int backlog_count(int c);
+      return backlog[c].size() - pool_slots(c);
+    endfunction
+
+    // Keys with a frame that may wait in the backlog
+    function int backlog_keys(int c);
+      bit seen[bit [29:0]];
+      foreach (backlog[c][i]) seen[backlog[c][i].key] = 1'b1;
       return seen.size();
     endfunction
 
-    function bit list_exists(int c, bit [31:0] launch);
-      foreach (backlog[c][i]) if (backlog[c][i].launch == launch) return 1'b1;
-      return 1'b0;
+    function rx_pool find_pool(int c, bit [31:0] launch);
+      foreach (pools[c][p]) if (pools[c][p].launch == launch) return pools[c][p];
+      return null;
     endfunction
 
-    // Latest list launch time already reached, if any
-    function bit latest_reached_list(int c, output bit [31:0] launch);
-      bit found = 1'b0;
+    function void pool_members(int c, rx_pool pool, ref rx_tx_entry members[$]);
+      members.delete();
       foreach (backlog[c][i]) begin
-        bit [31:0] candidate = backlog[c][i].launch;
-        if (!time_reached(monotonic_now, candidate)) continue;
-        if (!found || $signed(candidate - launch) > 0) launch = candidate;
-        found = 1'b1;
+        if (backlog[c][i].place == PLACE_POOL && backlog[c][i].launch == pool.launch) members.push_back(backlog[c][i]);
       end
-      return found;
     endfunction
 
-    // A backlog frame of the key that launches after the given time. The filter's first key can be another
-    // key of the same hash, so the backlog itself is searched.
-    function bit waits_later(int c, bit [29:0] key, bit [31:0] launch);
-      foreach (backlog[c][i]) if (backlog[c][i].key == key && !time_reached(launch, backlog[c][i].launch)) return 1'b1;
-      return 1'b0;
+    function rx_pool open_pool(int c, bit [31:0] launch);
+      rx_pool pool = new();
+      pool.launch = launch;
+      pools[c].push_back(pool);
+      pools_formed++;
+      foreach (backlog[c][i]) if (backlog[c][i].launch == launch) backlog[c][i].place = PLACE_POOL;
+      return pool;
     endfunction
 
-    // Place a frame in the backlog by the list rules, or return 0 when no list can take it. The filter entry of the
-    // frame's hash holds it behind the latest launch of its hash once a frame of its own key or of a second key
-    // has joined since the count was last zero.
-    function bit join_backlog(int c, rx_tx_entry entry, bit given_back);
-      int h = int'(key_hash(entry.key));
-      bit [31:0] launch = entry.launch;
-      bit [31:0] reached_list;
-      bit held_back = filter_count[c][h] != 0 && (filter_mark[c][h] || filter_key[c][h] == entry.key);
-      if (!given_back && held_back && !time_reached(launch, filter_launch[c][h])) begin
-        if (waits_later(c, entry.key, launch)) review_same_id_held++;
-        launch = filter_launch[c][h];
+    function void leave_backlog(int c, rx_tx_entry entry);
+      foreach (backlog[c][i]) if (backlog[c][i] == entry) begin
+        backlog[c].delete(i);
+        return;
       end
-      if (!given_back && time_reached(monotonic_now, launch) && latest_reached_list(c, reached_list)) begin
-        launch = reached_list;
-      end else if (!list_exists(c, launch) && lists_in_use(c) >= BACKLOG_LISTS) begin
-        return 1'b0;
-      end
-      if (launch != entry.launch) begin
-        entry.launch = launch;
-        entry.eligible = 1'b0;
-        entry.eligible_clock = -1;
-      end
-      if (given_back) begin
-        head_order--;
-        entry.order = head_order;
-      end else begin
-        tail_order++;
-        entry.order = tail_order;
-      end
-      entry.queued = 1'b0;
-      if (filter_count[c][h] == 0) begin
-        filter_key[c][h] = entry.key;
-        filter_mark[c][h] = 1'b0;
-        filter_launch[c][h] = launch;
-      end else begin
-        if (filter_key[c][h] != entry.key) filter_mark[c][h] = 1'b1;
-        if (!time_reached(filter_launch[c][h], launch)) filter_launch[c][h] = launch;
-      end
-      filter_count[c][h]++;
-      backlog[c].push_back(entry);
-      return 1'b1;
     endfunction
 
     // Enter the queue behind the queued frames of the same key, with the later launch time
     function void enter_queue(int c, rx_tx_entry entry, longint settled_clock);
       rx_tx_entry last = last_queued(c, entry.key);
-      if (last != null && !time_reached(entry.launch, last.launch)) begin
+      if (last != null && launch_before(entry.launch, last.launch)) begin
         entry.launch = last.launch;
         entry.eligible = 1'b0;
         entry.eligible_clock = -1;
       end
-      entry.queued = 1'b1;
+      entry.place = PLACE_QUEUE;
       entry.queued_clock = settled_clock;
       queue[c].push_back(entry);
+      changed[c] = 1'b1;
     endfunction
 
-    // Take in one copy at CAN egress. A late copy is counted, and the others go to the queue, to the
-    // backlog below its limit or to a free queue entry.
+    // Go to the end of the key's chain, into the pool of the launch time if there is one
+    function void join_backlog(int c, rx_tx_entry entry, longint joined_clock);
+      entry.place = (find_pool(c, entry.launch) != null) ? PLACE_POOL : PLACE_BACKLOG;
+      entry.joined_clock = joined_clock;
+      backlog[c].push_back(entry);
+      changed[c] = 1'b1;
+    endfunction
+
+    // Move a queue entry into a pool as one of its held slots
+    function void fold_into(int c, rx_pool pool, rx_tx_entry entry);
+      remove_entry(c, entry);
+      entry.place = PLACE_POOL;
+      backlog[c].push_back(entry);
+      pool.add(entry.queued_clock);
+      changed[c] = 1'b1;
+    endfunction
+
+    // A frame that joins while an entry of its launch time may still be on its way in from the backlog could
+    // have taken that entry, so the frames of that launch time form a pool
+    function void fold_ties(int c, rx_tx_entry copy);
+      rx_pool pool = find_pool(c, copy.launch);
+      for (int i = queue[c].size() - 1; i >= 0; i--) begin
+        rx_tx_entry entry = queue[c][i];
+        if (!entry.through_backlog || entry.launch != copy.launch || entry.key == copy.key) continue;
+        if (entry.queued_clock <= clock || entry == current[c] || last_queued(c, entry.key) != entry) continue;
+        if (pool == null) pool = open_pool(c, copy.launch);
+        fold_into(c, pool, entry);
+      end
+    endfunction
+
+    // Settle the pools that leave no choice. Without slots the frames wait in the backlog, and with one key
+    // the first of them hold the slots in the order they were given.
+    function void settle_pools(int c);
+      for (int p = pools[c].size() - 1; p >= 0; p--) begin
+        rx_pool pool = pools[c][p];
+        rx_tx_entry members[$];
+        bit single = 1'b1;
+        pool_members(c, pool, members);
+        if (members.size() < pool.slots) begin
+          error($sformatf("channel %0d pool of launch %0d has %0d slots for %0d frames", c, pool.launch, pool.slots,
+                          members.size()));
+        end
+        foreach (members[m]) if (members[m].key != members[0].key) single = 1'b0;
+        if (pool.slots > 0 && !single) continue;
+        members.sort() with (item.serial);
+        foreach (members[m]) begin
+          if (m < pool.slots) begin
+            leave_backlog(c, members[m]);
+            enter_queue(c, members[m], pool.ready[m]);
+          end else begin
+            members[m].place = PLACE_BACKLOG;
+          end
+        end
+        pools[c].delete(p);
+      end
+    endfunction
+
+    // Earliest launch time of the frames that wait in the backlog
+    function bit earliest_waiting(int c, output bit [31:0] launch);
+      bit found = 1'b0;
+      bit full[bit [31:0]];
+      foreach (pools[c][p]) begin
+        rx_tx_entry members[$];
+        pool_members(c, pools[c][p], members);
+        if (members.size() <= pools[c][p].slots) full[pools[c][p].launch] = 1'b1;
+      end
+      foreach (backlog[c][i]) begin
+        rx_tx_entry entry = backlog[c][i];
+        if (entry.place == PLACE_POOL && full.exists(entry.launch)) continue;
+        if (!found || launch_before(entry.launch, launch)) launch = entry.launch;
+        found = 1'b1;
+      end
+      return found;
+    endfunction
+
+    // Give one queue entry to a first frame of the earliest launch time. When first frames of several keys
+    // share it, any of them may take the entry, so they form a pool. The operation starts at the later of
+    // from and the join of the frame, and the result is the clock by which the frame is surely queued.
+    function longint take_earliest(int c, bit [31:0] launch, longint from, int clocks);
+      rx_pool pool = find_pool(c, launch);
+      rx_tx_entry members[$];
+      longint joined[$];
+      longint start = from;
+      if (pool == null) begin
+        rx_tx_entry heads[$];
+        heads.delete();
+        foreach (backlog[c][i]) begin
+          if (backlog[c][i].launch == launch && first_waiting(c, backlog[c][i].key) == backlog[c][i]) begin
+            heads.push_back(backlog[c][i]);
+          end
+        end
+        if (heads.size() == 1) begin
+          if (heads[0].joined_clock > start) start = heads[0].joined_clock;
+          leave_backlog(c, heads[0]);
+          heads[0].through_backlog = 1'b1;
+          enter_queue(c, heads[0], start + clocks);
+          return start + clocks;
+        end
+        pool = open_pool(c, launch);
+      end
+
+      // The new slot needs one more of the pool's frames to have joined than the slots already held
+      pool_members(c, pool, members);
+      foreach (members[m]) joined.push_back(members[m].joined_clock);
+      joined.sort();
+      if (pool.slots < joined.size() && joined[pool.slots] > start) start = joined[pool.slots];
+      foreach (members[m]) members[m].through_backlog = 1'b1;
+      pool.add(start + clocks);
+      changed[c] = 1'b1;
+      return start + clocks;
+    endfunction
+
+    // Launch time that an exchange may give back for a backlog frame of the waiting launch time
+    function bit can_give_back(bit [31:0] launch, bit [31:0] waiting);
+      bit [31:0] ahead = launch - monotonic_now;
+      return launch_before(waiting, launch) && !ahead[31] && ahead > GIVE_BACK_MARGIN_NS;
+    endfunction
+
+    // Latest qualifying launch time of the queue. A pool of that launch time gives back one of its frames,
+    // else the queue entry with the highest key of it is given back.
+    function bit give_back_choice(int c, bit [31:0] waiting, output bit [31:0] launch, output rx_tx_entry back,
+                                  output rx_pool pool);
+      bit found = 1'b0;
+      back = null;
+      pool = null;
+      foreach (queue[c][i]) begin
+        rx_tx_entry entry = queue[c][i];
+        if (entry.eligible || entry == current[c] || !can_give_back(entry.launch, waiting)) continue;
+        if (last_queued(c, entry.key) != entry) continue;
+        if (!found || launch_before(launch, entry.launch) || (launch == entry.launch && entry.key > back.key)) begin
+          launch = entry.launch;
+          back = entry;
+        end
+        found = 1'b1;
+      end
+      foreach (pools[c][p]) begin
+        rx_tx_entry members[$];
+        if (pools[c][p].slots == 0 || !can_give_back(pools[c][p].launch, waiting)) continue;
+        pool_members(c, pools[c][p], members);
+        if (members.size() == 0 || members[0].eligible) continue;
+        if (!found || !launch_before(pools[c][p].launch, launch)) begin
+          launch = pools[c][p].launch;
+          pool = pools[c][p];
+          back = null;
+        end
+        found = 1'b1;
+      end
+      return found;
+    endfunction
+
+    // Refill a free entry, counted from the free and at one every REFILL_ROW_CLOCKS in a row, after an exchange
+    // under way
+    function void refill(int c, bit [31:0] waiting);
+      longint from = last_free[c];
+      longint bound;
+      if (refill_ready[c] > from) from = refill_ready[c];
+      if (exchange_until[c] > from) from = exchange_until[c];
+      bound = take_earliest(c, waiting, from, REFILL_CLOCKS);
+      refill_ready[c] = bound - REFILL_CLOCKS + REFILL_ROW_CLOCKS;
+      refill_until[c] = bound;
+      if (bound > busy_until[c]) busy_until[c] = bound;
+      refill_bounds[c].push_back(bound);
+
+      // A frame dropped at the limit may in fact have met the backlog after this refill
+      foreach (drop_open[c][i]) begin
+        if (drop_open[c][i] < clock) continue;
+        unsure($sformatf("channel %0d refills an entry before a frame dropped at the backlog limit surely joined", c));
+        drop_open[c].delete();
+        break;
+      end
+    endfunction
+
+    // Give back the chosen entry, or one frame of the chosen pool, and queue a backlog frame of the waiting launch
+    // time in its place. The entry given back becomes the first frame of its key's chain.
+    function void exchange(int c, bit [31:0] waiting, bit [31:0] launch, rx_tx_entry back, rx_pool pool);
+      longint from = (exchange_until[c] > clock) ? exchange_until[c] : clock;
+      longint bound;
+      bit [31:0] margin;
+      string what;
+      if (refill_until[c] > from) from = refill_until[c];
+      if (pool != null) begin
+        // Queued entries of the pool's launch time may be the one with the highest key, so they join the pool
+        for (int i = queue[c].size() - 1; i >= 0; i--) begin
+          if (queue[c][i].launch == launch && queue[c][i] != current[c]) fold_into(c, pool, queue[c][i]);
+        end
+        void'(pool.take());
+        what = $sformatf("a frame launching at %0d", launch);
+      end else begin
+        remove_entry(c, back);
+        backlog[c].push_back(back);
+        back.place = PLACE_BACKLOG;
+        what = back.describe();
+      end
+      bound = take_earliest(c, waiting, from, EXCHANGE_CLOCKS);
+      if (back != null) back.joined_clock = bound;
+      exchange_until[c] = bound;
+      if (bound > busy_until[c]) busy_until[c] = bound;
+      given_back++;
+      review_given_back++;
+      if (current[c] != null && state[c] == HANDOVER_WAITING) review_give_back_while_held++;
+
+      // The exchange may come as late as its bound, where the entry must still be far enough from its launch
+      margin = launch - (monotonic_now + 32'((bound - clock + 1) * CLOCK_NS));
+      if (margin[31] || margin <= GIVE_BACK_MARGIN_NS) begin
+        unsure($sformatf("channel %0d gives back %s that may be within %0d ns of its launch by the exchange", c, what,
+                         GIVE_BACK_MARGIN_NS));
+      end
+      note($sformatf("channel %0d gives back %s for a frame launching at %0d", c, what, waiting));
+    endfunction
+
+    // Refill and exchange until the queue holds the earliest frames the rules allow
+    function void update_places(int c);
+      while (refill_bounds[c].size() > 0 && refill_bounds[c][0] < clock) void'(refill_bounds[c].pop_front());
+      while (drop_open[c].size() > 0 && drop_open[c][0] < clock) void'(drop_open[c].pop_front());
+      if (!changed[c]) return;
+      forever begin
+        bit [31:0] waiting;
+        bit [31:0] launch;
+        rx_tx_entry back;
+        rx_pool pool;
+        settle_pools(c);
+        if (!earliest_waiting(c, waiting)) break;
+        if (queued_count(c) < QUEUE_ENTRIES) begin
+          refill(c, waiting);
+          continue;
+        end
+        if (!give_back_choice(c, waiting, launch, back, pool)) break;
+        exchange(c, waiting, launch, back, pool);
+      end
+      changed[c] = 1'b0;
+    endfunction
+
+    // A frame of a pool offered by the channel holds one of the pool's slots, the earliest that remains
+    function bit resolve_pool(int c, rx_tx_entry entry);
+      rx_pool pool = find_pool(c, entry.launch);
+      longint ready;
+      if (entry.place != PLACE_POOL || pool == null || pool.slots == 0) return 1'b0;
+      ready = pool.take();
+      leave_backlog(c, entry);
+      enter_queue(c, entry, (ready < clock) ? ready : clock);
+      settle_pools(c);
+      return 1'b1;
+    endfunction
+
+    // A pool whose settled slots outnumber its frames with keys at or above the offered one surely queues a
+    // lower key
+    function void check_pool_order(int c, rx_tx_entry got);
+      foreach (pools[c][p]) begin
+        rx_tx_entry members[$];
+        rx_tx_entry lowest = null;
+        int above = 0;
+        int settled = pools[c][p].settled(clock);
+        pool_members(c, pools[c][p], members);
+        if (members.size() == 0 || !members[0].eligible) continue;
+        foreach (members[m]) begin
+          if (members[m].key >= got.key) above++;
+          else if (lowest == null || members[m].key < lowest.key) lowest = members[m];
+        end
+        if (settled <= above) continue;
+        error($sformatf("channel %0d offers %s while %0d frames launching at %0d are queued and only %0d of them have a key at or above it, such as %s below",
+                        c, got.describe(), settled, pools[c][p].launch, above, lowest.describe()));
+      end
+    endfunction
+
+    // Report a channel that stays idle while a frame is surely queued and due, once per idle spell
+    function void check_idle(int c, rx_can_pins_t pin);
+      longint ready = idle_since[c] + 1;
+      longint since = -1;
+      string what;
+      if (enabled_since[c] + 1 > ready) ready = enabled_since[c] + 1;
+      if (state[c] != HANDOVER_IDLE || !channel_enable[c] || clock < ready || idle_reported[c]) return;
+      if (pin.valid && pin.first) return;
+      foreach (queue[c][i]) begin
+        rx_tx_entry entry = queue[c][i];
+        longint from = entry.eligible_clock;
+        if (!entry.eligible) continue;
+        if (entry.queued_clock > from) from = entry.queued_clock;
+        if (entry.certain_clock > from) from = entry.certain_clock;
+        if (from > clock || (since >= 0 && from >= since)) continue;
+        since = from;
+        what = entry.describe();
+      end
+      foreach (pools[c][p]) begin
+        rx_tx_entry members[$];
+        longint from;
+        pool_members(c, pools[c][p], members);
+        if (pools[c][p].slots == 0 || members.size() == 0 || !members[0].eligible) continue;
+        from = pools[c][p].ready[0];
+        if (members[0].eligible_clock > from) from = members[0].eligible_clock;
+        if (from > clock || (since >= 0 && from >= since)) continue;
+        since = from;
+        what = $sformatf("one of %0d frames launching at %0d", members.size(), pools[c][p].launch);
+      end
+      if (since < 0) return;
+      idle_reported[c] = 1'b1;
+      error($sformatf("channel %0d is idle at clock %0d while %s is queued and due from clock %0d", c, clock, what,
+                      (since > ready) ? since : ready));
+    endfunction
+
+    // Take in one copy at CAN egress. A late copy is counted, and the others go to the queue when it has room
+    // and the backlog is empty, else to the end of their key's chain in the backlog below its limit.
     function void enqueue(rx_tx_entry copy, longint window_clocks);
       int c = copy.channel;
       rx_tx_entry last;
+      longint base = clock + window_clocks;
+      longint ready = (busy_until[c] > intake_free) ? busy_until[c] : intake_free;
       copy.key = order_key(copy.ide, copy.id);
       copy.serial = serial++;
       copy.arrival_clock = clock;
-      copy.certain_clock = clock + window_clocks;
-      last = last_queued(c, copy.key);
-      foreach (backlog[c][i]) if (backlog[c][i].key == copy.key && (last == null || backlog[c][i].serial > last.serial)) last = backlog[c][i];
+      last = last_held(c, copy.key);
 
       // Copies of one container come in order, but a local forward and a copy meet in any order
       if (last != null && last.local_forward != copy.local_forward && last.certain_clock > clock) begin
@@ -1111,43 +1473,55 @@ package kgw_rx_pkg;
         counters.add(SET_CHANNEL, c, STAT_LATE);
       end
       copy.launch = copy.own_launch;
-      if (queue[c].size() < QUEUE_ENTRIES && backlog[c].size() == 0) begin
+      if (queued_count(c) < QUEUE_ENTRIES && backlog_count(c) == 0) begin
+        copy.certain_clock = (ready + ENTRY_CLOCKS > base) ? ready + ENTRY_CLOCKS : base;
         enter_queue(c, copy, copy.certain_clock);
         return;
       end
+
+      // The intake waits for the channel, then the join, and behind a full queue the exchange that may follow
       begin
-        rx_tx_entry same = last_queued(c, copy.key);
-        int h = int'(key_hash(copy.key));
-        bit held_back = filter_count[c][h] != 0 && (filter_mark[c][h] || filter_key[c][h] == copy.key);
-        if (same != null && !time_reached(copy.launch, same.launch)) copy.launch = same.launch;
-        if (backlog[c].size() < backlog_limit[c] && join_backlog(c, copy, 1'b0)) begin
+        longint start = (base + UNDER_WAY_CLOCKS > ready) ? base + UNDER_WAY_CLOCKS : ready;
+        longint joined = start + JOIN_CLOCKS;
+        int count = backlog_count(c);
+        int lagging = 0;
+        copy.certain_clock = start;
+        if (start > intake_free) intake_free = start;
+        busy_until[c] = joined + ((queued_count(c) >= QUEUE_ENTRIES) ? EXCHANGE_CLOCKS : 0);
+        foreach (refill_bounds[c][i]) if (refill_bounds[c][i] > clock) lagging++;
+        if (count < backlog_limit[c]) begin
+          if (count + lagging >= backlog_limit[c]) begin
+            unsure($sformatf("%s may meet the backlog of channel %0d at its limit before a refill under way", copy.describe(),
+                             c));
+          end
+          if (last != null) begin
+            if (last.place != PLACE_QUEUE && launch_before(copy.launch, last.launch)) review_same_id_held++;
+            copy.launch = later_launch(copy.launch, last.launch);
+          end
+          fold_ties(c, copy);
+          join_backlog(c, copy, joined);
           backlog_entered++;
           return;
         end
-
-        // Without a list or room in the backlog, a free queue entry takes the frame unless the filter holds it
-        if (queue[c].size() < QUEUE_ENTRIES && !held_back) begin
-          enter_queue(c, copy, copy.certain_clock + 1);
-          return;
-        end
+        drop_open[c].push_back(joined);
       end
-      begin
-        counters.add(SET_CHANNEL, c, DROP_TX_QUEUE_FULL);
-        buffer.release_frame(copy.stream, copy.cell_kinds);
-        tx_queue_full[c]++;
-        if (!copy.local_forward && backlog[c].size() >= backlog_limit[c]) begin
-          limit_dropped[longint'(copy.stream) * 65536 + copy.container][c] = 1'b1;
-          for (int other = 0; other < NUM_CAN; other++) begin
-            longint sent_key = longint'(copy.container) * NUM_CAN + other;
-            if (other != c && container_sent.exists(sent_key)) begin
-              review_limit_drop_beside_delivery++;
-              break;
-            end
+
+      // Dropped at the limit
+      counters.add(SET_CHANNEL, c, DROP_TX_QUEUE_FULL);
+      buffer.release_frame(copy.stream, copy.cell_kinds);
+      tx_queue_full[c]++;
+      if (!copy.local_forward) begin
+        limit_dropped[longint'(copy.stream) * 65536 + copy.container][c] = 1'b1;
+        for (int other = 0; other < NUM_CAN; other++) begin
+          longint sent_key = longint'(copy.container) * NUM_CAN + other;
+          if (other != c && container_sent.exists(sent_key)) begin
+            review_limit_drop_beside_delivery++;
+            break;
           end
         end
-        note($sformatf("%s dropped, backlog of channel %0d holds %0d frames in %0d lists", copy.describe(), c,
-                       backlog[c].size(), lists_in_use(c)));
       end
+      note($sformatf("%s dropped, backlog of channel %0d holds %0d frames of %0d keys", copy.describe(), c,
+                     backlog_count(c), backlog_keys(c)));
     endfunction
 
     // A launch reached in the previous clock's monotonic count makes a frame due
@@ -1156,70 +1530,6 @@ package kgw_rx_pkg;
       if (time_reached(monotonic_now, entry.launch)) begin
         entry.eligible = 1'b1;
         entry.eligible_clock = clock;
-      end
-    endfunction
-
-    // Backlog frame that leaves next: the earliest list, from its head
-    function int backlog_head(int c);
-      int best = -1;
-      foreach (backlog[c][i]) begin
-        if (best < 0) best = i;
-        else if ($signed(backlog[c][i].launch - backlog[c][best].launch) < 0) best = i;
-        else if (backlog[c][i].launch == backlog[c][best].launch && backlog[c][i].order < backlog[c][best].order) best = i;
-      end
-      return best;
-    endfunction
-
-    function void leave_backlog(int c, int index);
-      int h = int'(key_hash(backlog[c][index].key));
-      filter_count[c][h]--;
-      backlog[c].delete(index);
-    endfunction
-
-    // Queue entry given back for the earliest list. It must not be due or in the controller, and must launch
-    // strictly after that list and the last queued entry of its key. The highest key is taken.
-    function int give_back_choice(int c, bit [31:0] list_launch);
-      int best = -1;
-      foreach (queue[c][i]) begin
-        rx_tx_entry entry = queue[c][i];
-        if (entry.eligible || entry == current[c] || $signed(entry.launch - list_launch) <= 0) continue;
-        if (last_queued(c, entry.key) != entry) continue;
-        if (best < 0 || entry.key > queue[c][best].key) best = i;
-      end
-      return best;
-    endfunction
-
-    // Refill the queue from the backlog, and exchange a not yet due entry for a frame of the earliest list. The
-    // exchange needs fewer than eight lists in use and fewer than 255 backlog frames.
-    function void update_places(int c);
-      forever begin
-        int head = backlog_head(c);
-        rx_tx_entry entry;
-        if (head < 0) break;
-        entry = backlog[c][head];
-        if (queue[c].size() < QUEUE_ENTRIES) begin
-          leave_backlog(c, head);
-          enter_queue(c, entry, clock + REFILL_CLOCKS);
-          continue;
-        end
-        if ($signed(entry.launch - monotonic_now) > EXCHANGE_AHEAD_NS || lists_in_use(c) >= BACKLOG_LISTS) break;
-        if (backlog[c].size() >= EXCHANGE_BACKLOG_MAX) break;
-        begin
-          int back = give_back_choice(c, entry.launch);
-          rx_tx_entry other;
-          if (back < 0) break;
-          other = queue[c][back];
-          queue[c].delete(back);
-          void'(join_backlog(c, other, 1'b1));
-          head = backlog_head(c);
-          entry = backlog[c][head];
-          leave_backlog(c, head);
-          enter_queue(c, entry, clock + REFILL_CLOCKS);
-          given_back++;
-          review_given_back++;
-          if (current[c] != null && state[c] == HANDOVER_WAITING) review_give_back_while_held++;
-          note($sformatf("%s gives its queue entry to %s", other.describe(), entry.describe()));
-        end
       end
     endfunction
 
@@ -1290,29 +1600,33 @@ package kgw_rx_pkg;
     function void remove_entry(int c, rx_tx_entry entry);
       foreach (queue[c][i]) if (queue[c][i] == entry) begin
         queue[c].delete(i);
+        changed[c] = 1'b1;
         return;
       end
     endfunction
 
-    // Report a frame that the block offered while the backlog rules still keep it in the backlog, then move
-    // it into the queue and give an entry back so that the model follows the block
+    // Report a frame that the block offered while the backlog rules keep it in the backlog, then move it into
+    // the queue and give back the latest entry not due, so that the model follows the block
     function void take_into_queue(int c, rx_tx_entry entry);
+      rx_tx_entry back = null;
       queue_resyncs++;
-      error($sformatf("channel %0d offers %s, which the backlog rules keep in the backlog until an entry frees", c,
-                      entry.describe()));
-      foreach (backlog[c][i]) if (backlog[c][i] == entry) begin
-        leave_backlog(c, i);
-        break;
-      end
-      if (queue[c].size() >= QUEUE_ENTRIES) begin
-        int back = give_back_choice(c, entry.launch);
-        if (back >= 0) begin
-          rx_tx_entry other = queue[c][back];
-          queue[c].delete(back);
-          void'(join_backlog(c, other, 1'b1));
+      error($sformatf("channel %0d offers %s, which the backlog rules keep in the backlog", c, entry.describe()));
+      leave_backlog(c, entry);
+      enter_queue(c, entry, clock);
+      if (queued_count(c) > QUEUE_ENTRIES) begin
+        foreach (queue[c][i]) begin
+          rx_tx_entry other = queue[c][i];
+          if (other == entry || other.eligible || other == current[c] || last_queued(c, other.key) != other) continue;
+          if (back == null || launch_before(back.launch, other.launch)) back = other;
+        end
+        if (back != null) begin
+          remove_entry(c, back);
+          backlog[c].push_back(back);
+          back.place = PLACE_BACKLOG;
+          back.joined_clock = clock;
         end
       end
-      enter_queue(c, entry, clock);
+      settle_pools(c);
     endfunction
 
     function void channel_edge(int c, rx_can_pins_t pin, longint now_ns);
@@ -1326,6 +1640,7 @@ package kgw_rx_pkg;
           if (pin.status_done) begin
             counters.add(SET_CHANNEL, c, STAT_FRAMES_OUT);
             remove_entry(c, sitting);
+            last_free[c] = clock;
             buffer.release_frame(sitting.stream, sitting.cell_kinds);
             sitting.done_clock = clock;
             delivered[c].push_back(sitting);
@@ -1374,6 +1689,7 @@ package kgw_rx_pkg;
         error($sformatf("channel %0d drives abort_request with no frame in the controller", c));
       end
       abort_previous[c] = pin.abort_request;
+      check_idle(c, pin);
 
       // Header offered
       if (pin.valid && pin.first && state[c] == HANDOVER_IDLE) begin
@@ -1399,11 +1715,13 @@ package kgw_rx_pkg;
             error($sformatf("channel %0d offers %s before its launch, monotonic count %0d", c, got.describe(),
                             monotonic_now));
           end
-          if (!got.queued) take_into_queue(c, got);
+          if (got.place != PLACE_QUEUE && !resolve_pool(c, got)) take_into_queue(c, got);
           want = first_eligible(c, 1'b1);
           if (want != null && want != got && want.key < got.key) begin
             error($sformatf("channel %0d offers %s while %s comes first in ID order", c, got.describe(), want.describe()));
           end
+          check_pool_order(c, got);
+          idle_reported[c] = 1'b0;
           if (got.fdf != pin.fdf || got.brs != pin.brs || got.esi != pin.esi || got.dlc != pin.dlc) begin
             error($sformatf("channel %0d header of %s has flags %b%b%b dlc %0d", c, got.describe(), pin.fdf, pin.brs,
                             pin.esi, pin.dlc));
@@ -1479,7 +1797,8 @@ package kgw_rx_pkg;
     endfunction
 
     // Latest clock for an offer. It is within one clock of the launch on an idle channel, within one clock
-    // of the status that freed the channel, and for a frame due on arrival, by the end of its arrival window.
+    // of the status that freed the channel, and for a frame due on arrival, by the end of its arrival window,
+    // but never before the frame is surely queued.
     function void check_offer_time(int c, rx_tx_entry entry, longint now_ns, bit first);
       longint ready = idle_since[c] + 1;
       longint expected;
@@ -1487,6 +1806,7 @@ package kgw_rx_pkg;
       if (enabled_since[c] + 1 > ready) ready = enabled_since[c] + 1;
       if (entry.local_forward || entry.late || entry.eligible_clock <= entry.certain_clock) begin
         expected = (entry.certain_clock > ready) ? entry.certain_clock : ready;
+        if (entry.queued_clock > expected) expected = entry.queued_clock;
         timing = OFFER_ON_ARRIVAL;
       end else if (entry.eligible_clock >= ready && entry.eligible_clock >= entry.queued_clock) begin
         expected = entry.eligible_clock;

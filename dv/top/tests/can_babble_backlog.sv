@@ -37,18 +37,18 @@ task automatic test_can_babble_backlog();
     wait_ns(100_000);
     if (n % 5 == 4) begin
       $display("can_babble_backlog: %0d containers, channel 1 holds %0d queued and %0d in the backlog, %0d dropped; channel 2 sent %0d",
-               n + 1, rx.queue[blocked].size(), rx.backlog[blocked].size(), rx.tx_queue_full[blocked],
+               n + 1, rx.queued_count(blocked), rx.backlog_count(blocked), rx.tx_queue_full[blocked],
                rx_delivered(healthy));
     end
   end
 
   // The blocked channel holds a full queue and a backlog at its limit
   reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + blocked, status);
-  $display("can_babble_backlog: channel 1 status 0x%08h: %0d queued, %0d in the backlog, %0d lists", status, status[5:0],
-           status[23:16], status[27:24]);
-  if (status[5:0] != 6'(rx.queue[blocked].size()) || status[23:16] != 8'(rx.backlog[blocked].size())) begin
+  $display("can_babble_backlog: channel 1 status 0x%08h: %0d queued, %0d in the backlog of %0d keys", status,
+           status[5:0], status[23:16], status[31:24]);
+  if (status[5:0] != 6'(rx.queued_count(blocked)) || status[23:16] != 8'(rx.backlog_count(blocked))) begin
     error($sformatf("can_babble_backlog: channel 1 holds %0d queued and %0d in the backlog, model %0d and %0d",
-                    status[5:0], status[23:16], rx.queue[blocked].size(), rx.backlog[blocked].size()));
+                    status[5:0], status[23:16], rx.queued_count(blocked), rx.backlog_count(blocked)));
   end
   if (rx.tx_queue_full[blocked] == 0) error("can_babble_backlog: the model drops nothing on the blocked channel");
   read_counter(STAT_SET_CHANNEL, blocked, DROP_TX_QUEUE_FULL, value);

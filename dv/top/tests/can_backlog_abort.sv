@@ -24,8 +24,9 @@ task automatic test_can_backlog_abort();
   bit [31:0] value;
   $display("can_backlog_abort: 123 records for channel 2 launching together, while nodes with IDs 0x010 and 0x011");
   $display("can_backlog_abort: keep the bus busy, so that frames wait in the controller and lower IDs abort them.");
-  $display("can_backlog_abort: Before it, a frame due in 30 us waits in the controller behind a babbling node, and 3");
+  $display("can_backlog_abort: Before it, a frame due in 10 us waits in the controller behind a babbling node, and 3");
   $display("can_backlog_abort: frames launching 300 us after the container hold queue entries that are given back");
+  $display("can_backlog_abort: while it waits");
   rx_bring_up(10.0e6, 10.0e6);
   rx_stream(stream, 6'(1 << channel), 0);
   rx_stream(later_stream, 6'(1 << channel), 500_000);
@@ -39,16 +40,18 @@ task automatic test_can_backlog_abort();
   babbler.stop_ns = $realtime + real'(launch - rx_linear) + 5_000.0;
   run_node(babbler);
 
-  // The early frame, the later frames, then the full container
+  // The early frame, the later frames, then the full container once the early frame sits in the controller, so
+  // that its exchanges come while it waits there
   records.delete();
   records.push_back(rx_record(0, early_id, 1'b0, 1'b0, 4'd2));
-  container = rx_container(stream, 16'd1, rx_linear + 30_000, records);
+  container = rx_container(stream, 16'd1, rx_linear + 10_000, records);
   rx_send(0, container.bytes);
   records.delete();
   foreach (later_ids[i]) records.push_back(rx_record(0, later_ids[i], 1'b0, 1'b0, 4'd2));
   container = rx_container(later_stream, 16'd1, launch + 300_000 - 500_000, records);
   rx_send(1, container.bytes);
-  wait_ns(5_000);
+  wait_ns(20_000);
+  if (rx.state[channel] != kgw_rx_pkg::HANDOVER_WAITING) error("can_backlog_abort: the early frame does not wait in the controller");
 
   first_copy = rx.unpacked[stream].size();
   backlog_records(ids, records);
@@ -59,13 +62,13 @@ task automatic test_can_backlog_abort();
   background[0] = u_can.bus[channel].add_periodic(29'h010, 1'b0, 1'b0, 1'b0, 8, 25_000.0, 0.0);
   background[1] = u_can.bus[channel].add_periodic(29'h011, 1'b0, 1'b0, 1'b0, 4, 35_000.0, 7_000.0);
   foreach (background[k]) begin
-    background[k].start_ns = 190_000.0;
+    background[k].start_ns = real'(launch - rx_linear - 5_000);
     background[k].stop_ns = $realtime + 900_000.0;
     run_node(background[k]);
   end
   wait_until_ns(launch + 400_000);
   $display("can_backlog_abort: %0d sent, %0d aborts, %0d queued and %0d in the backlog", rx_delivered(channel),
-           rx.aborts_seen[channel], rx.queue[channel].size(), rx.backlog[channel].size());
+           rx.aborts_seen[channel], rx.queued_count(channel), rx.backlog_count(channel));
 
   // The later frames gave their entries back while the early frame sat in the controller
   $display("can_backlog_abort: %0d queue entries given back, %0d of them with a frame in the controller",

@@ -12,7 +12,7 @@ task automatic test_can_backlog_limit_max();
   int expected_drops = total - held;
   bit [28:0] ids[$] = '{29'h0A0, 29'h123, 29'h3C0, 29'h055, 29'h7F0, 29'h1ABCDE5, 29'h00312345, 29'h200, 29'h201,
                         29'h030, 29'h6FF};
-  // The early IDs share no filter hash with the others, which would hold them for the later launch
+  // The early IDs are none of the others, which would hold them behind a frame of their ID for the later launch
   bit [28:0] early_ids[$] = '{29'h040, 29'h010, 29'h014, 29'h018};
   can_node babbler;
   longint start_ns;
@@ -21,19 +21,20 @@ task automatic test_can_backlog_limit_max();
   bit [31:0] status;
   bit [31:0] value;
   int reads = 0;
-  int short_reads = 0;
-  int lowest = 255;
+  int falls = 0;
+  int previous;
   int seen[int];
   int repeats = 0;
   int per_stream[int];
+  int early_sent = 0;
   int short_queue_reads = 0;
   int given_before;
   int dropped_before;
   int modelled_before;
   $display("can_backlog_limit_max: channel 1's backlog limit set to 255 and a babbling node holds its bus. Streams 88");
   $display("can_backlog_limit_max: and 89 send 123 records launching at 600 us, stream 90 123 at 150 us: 32 queue,");
-  $display("can_backlog_limit_max: 255 wait and 82 drop. At 255 backlog frames no exchange is made, so stream 90's");
-  $display("can_backlog_limit_max: due frames wait for an entry, and stream 91's 123 records, sent then, are all dropped");
+  $display("can_backlog_limit_max: 255 wait and 82 drop. Stream 90's frames take every queue entry by exchange while");
+  $display("can_backlog_limit_max: the backlog holds 255, and stream 91's 123 records, sent then, are all dropped");
   rx_bring_up(10.0e6, 10.0e6);
   watchdog_clocks = 2_000_000;
   foreach (streams[i]) rx_stream(streams[i], 6'(1 << channel), 0);
@@ -45,49 +46,52 @@ task automatic test_can_backlog_limit_max();
   wait_ns(10_000);
   given_before = rx.given_back;
 
-  // Fill the queue and the backlog, the last container launching first
+  // Fill the queue and the backlog, the last container launching first. While it arrives, the status shows a full
+  // queue and a backlog count that never falls, since an exchange moves frames the channel already holds.
   start_ns = rx_linear;
   late_launch = start_ns + 600_000;
   early_launch = start_ns + 150_000;
   for (int i = 0; i < 3; i++) begin
     ref_frame records[$];
     ref_container container;
+    longint until_ns = rx_linear + 20_000;
     if (streams[i] == early_stream) backlog_records(early_ids, records);
     else backlog_records(ids, records);
     container = rx_container(streams[i], 16'd1, (streams[i] == early_stream) ? early_launch : late_launch, records);
     rx_send(i % 2, container.bytes);
-    wait_ns(20_000);
+    if (streams[i] == early_stream) begin
+      reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
+      previous = status[23:16];
+      while (rx_linear < until_ns) begin
+        reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
+        reads++;
+        if (status[23:16] < previous) falls++;
+        if (status[5:0] != 6'(kgw_rx_pkg::QUEUE_ENTRIES)) short_queue_reads++;
+        previous = status[23:16];
+      end
+    end
+    wait_until_ns(until_ns);
     $display("can_backlog_limit_max: stream %0d in, channel 1 holds %0d queued and %0d in the backlog, %0d dropped",
-             streams[i], rx.queue[channel].size(), rx.backlog[channel].size(), rx.tx_queue_full[channel]);
+             streams[i], rx.queued_count(channel), rx.backlog_count(channel), rx.tx_queue_full[channel]);
+  end
+  $display("can_backlog_limit_max: %0d status reads while stream %0d arrived, %0d exchanges modelled", reads,
+           early_stream, rx.given_back - given_before);
+  if (falls != 0 || short_queue_reads != 0) begin
+    error($sformatf("can_backlog_limit_max: of %0d status reads, %0d show the backlog count falling and %0d fewer than %0d queued",
+                    reads, falls, short_queue_reads, kgw_rx_pkg::QUEUE_ENTRIES));
+  end
+  if (rx.given_back - given_before != kgw_rx_pkg::QUEUE_ENTRIES) begin
+    error($sformatf("can_backlog_limit_max: %0d queue entries given back, expected %0d", rx.given_back - given_before,
+                    kgw_rx_pkg::QUEUE_ENTRIES));
   end
 
   // Check the full backlog while the bus is held
   reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
-  $display("can_backlog_limit_max: channel 1 status 0x%08h: %0d queued, %0d in the backlog, %0d lists", status,
-           status[5:0], status[23:16], status[27:24]);
+  $display("can_backlog_limit_max: channel 1 status 0x%08h: %0d queued, %0d in the backlog, %0d keys in it", status,
+           status[5:0], status[23:16], status[31:24]);
   if (status[5:0] != 6'(kgw_rx_pkg::QUEUE_ENTRIES) || status[23:16] != 8'(BACKLOG_LIMIT_MAX)) begin
     error($sformatf("can_backlog_limit_max: channel 1 holds %0d queued and %0d in the backlog, expected %0d and %0d",
                     status[5:0], status[23:16], kgw_rx_pkg::QUEUE_ENTRIES, BACKLOG_LIMIT_MAX));
-  end
-
-  // Read the status across the exchange lead of stream 90's list, where the full backlog holds the exchange
-  wait_until_ns(early_launch - kgw_rx_pkg::EXCHANGE_AHEAD_NS - 1_000);
-  while (rx_linear < early_launch - kgw_rx_pkg::EXCHANGE_AHEAD_NS + 3_000) begin
-    reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
-    reads++;
-    if (status[23:16] < lowest) lowest = status[23:16];
-    if (status[23:16] != 8'(BACKLOG_LIMIT_MAX)) short_reads++;
-    if (status[5:0] != 6'(kgw_rx_pkg::QUEUE_ENTRIES)) short_queue_reads++;
-  end
-  $display("can_backlog_limit_max: %0d status reads through the exchange lead, %0d exchanges modelled, backlog count %0d at the lowest",
-           reads, rx.given_back - given_before, lowest);
-  if (rx.given_back - given_before != 0) begin
-    error($sformatf("can_backlog_limit_max: %0d queue entries given back with 255 backlog frames, expected none",
-                    rx.given_back - given_before));
-  end
-  if (short_reads != 0 || short_queue_reads != 0) begin
-    error($sformatf("can_backlog_limit_max: of %0d status reads, %0d show fewer than 255 backlog frames (lowest %0d) and %0d fewer than %0d queued",
-                    reads, short_reads, lowest, short_queue_reads, kgw_rx_pkg::QUEUE_ENTRIES));
   end
 
   // Send a container while the backlog holds 255 frames and check each of its frames dropped and counted
@@ -123,18 +127,22 @@ task automatic test_can_backlog_limit_max();
     if (value != 0) error($sformatf("can_backlog_limit_max: stream %0d counted %0d copies refused a buffer", streams[i], value));
   end
 
-  // Release the bus and check that stream 90's due frames wait until the queued entries launch and free
+  // Release the bus and check that stream 90's due frames, queued and waiting, leave before the others launch
   babbler.stop_ns = $realtime;
-  $display("can_backlog_limit_max: babble stopped, no frame leaves channel 1 before the queued frames launch at 600 us");
+  $display("can_backlog_limit_max: babble stopped, stream %0d's %0d frames leave channel 1 before the others launch at 600 us",
+           early_stream, held - 2 * BACKLOG_RECORDS);
   wait_until_ns(late_launch - 2_000);
   reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
   $display("can_backlog_limit_max: channel 1 status 0x%08h before 600 us, %0d frames sent on the bus", status,
            u_can.bus[channel].controller.frames_sent);
-  if (u_can.bus[channel].controller.frames_sent != 0 || status[5:0] != 6'(kgw_rx_pkg::QUEUE_ENTRIES) ||
-      status[23:16] != 8'(BACKLOG_LIMIT_MAX)) begin
-    error($sformatf("can_backlog_limit_max: before 600 us channel 1 sent %0d frames and holds %0d queued and %0d in the backlog, expected 0, %0d and %0d",
-                    u_can.bus[channel].controller.frames_sent, status[5:0], status[23:16], kgw_rx_pkg::QUEUE_ENTRIES,
-                    BACKLOG_LIMIT_MAX));
+  foreach (rx.delivered[channel][i]) if (rx.delivered[channel][i].stream == early_stream) early_sent++;
+  if (u_can.bus[channel].controller.frames_sent != held - 2 * BACKLOG_RECORDS ||
+      early_sent != held - 2 * BACKLOG_RECORDS || status[5:0] != 6'(kgw_rx_pkg::QUEUE_ENTRIES) ||
+      status[23:16] != 8'(2 * BACKLOG_RECORDS - kgw_rx_pkg::QUEUE_ENTRIES)) begin
+    error($sformatf("can_backlog_limit_max: before 600 us channel 1 sent %0d frames, %0d of stream %0d, and holds %0d queued and %0d in the backlog, expected %0d, %0d, %0d and %0d",
+                    u_can.bus[channel].controller.frames_sent, early_sent, early_stream, status[5:0],
+                    status[23:16], held - 2 * BACKLOG_RECORDS, held - 2 * BACKLOG_RECORDS, kgw_rx_pkg::QUEUE_ENTRIES,
+                    2 * BACKLOG_RECORDS - kgw_rx_pkg::QUEUE_ENTRIES));
   end
 
   // Let the channel drain

@@ -12,61 +12,65 @@ function automatic void backlog_records(bit [28:0] ids[$], ref ref_frame records
   end
 endfunction
 
-// Order in which the controller sends the records when all are due at once and it takes one at a time. The
-// first 32 fill the queue and the rest wait in one backlog list. The first frame sent is the lowest key of
-// the 32. The "done" of a frame frees its entry, and the backlog head takes it a few clocks later, while the
-// frame offered next still waits for the bus intermission: a lower key aborts it. Every later frame sent is
-// therefore the lowest key of 32, equal keys in arrival order.
-function automatic void backlog_expected_order(ref ref_frame records[$], ref int order[$]);
-  int available[$];
-  int next = kgw_rx_pkg::QUEUE_ENTRIES;
-  order.delete();
-  for (int i = 0; i < records.size() && i < kgw_rx_pkg::QUEUE_ENTRIES; i++) available.push_back(i);
-  while (available.size() > 0) begin
-    int best = 0;
-    if (order.size() > 0 && next < records.size()) available.push_back(next++);
-    for (int k = 1; k < available.size(); k++) begin
-      bit [29:0] key = kgw_rx_pkg::order_key(records[available[k]].ide, records[available[k]].id);
-      bit [29:0] best_key = kgw_rx_pkg::order_key(records[available[best]].ide, records[available[best]].id);
-      if (key < best_key) best = k;
-    end
-    order.push_back(available[best]);
-    available.delete(best);
-  end
-endfunction
-
-// The copies of one container on one channel: sent in the expected order, the first offered within one clock
-// of its launch and every later one within one clock of the status, done or abort, that freed the controller
+// The copies of one container on one channel, all of one launch time and sent in the order the controller took
+// them. The first 32 fill the queue and the others wait in the backlog. The "done" of a frame frees its entry,
+// and a first frame of any key in the backlog takes it a few clocks later, while the frame offered next still
+// waits for the bus intermission: a lower key aborts it. Every frame sent is therefore the lowest key of 32 the
+// queue may hold. None of the first 32 still waiting has a lower key, and the refilled frames still waiting, one
+// per "done" less those sent, fit among the backlog frames at or above its key. The first frame is offered
+// within one clock of its launch and every later one within one clock of the status, done or abort, that freed
+// the controller.
 task automatic backlog_check_channel(string label, int stream, int first_copy, int channel, ref ref_frame records[$],
                                      output int in_order, output int timed);
-  int order[$];
+  kgw_rx_pkg::rx_tx_entry copies[$];
   int index_of[int];
+  bit sent[int];
   int position = 0;
+  int from_backlog = 0;
   kgw_rx_pkg::rx_tx_entry previous;
   in_order = 0;
   timed = 0;
 
   // Clear the handle here, because the simulator keeps a task's uninitialized class handle from its last call
   previous = null;
-  backlog_expected_order(records, order);
   for (int r = 0; r < records.size(); r++) begin
     kgw_rx_pkg::rx_tx_entry copy = rx.unpacked[stream][first_copy + r * $countones(rx.map[stream].channel_mask)
                                                         + $countones(rx.map[stream].channel_mask & ((6'd1 << channel) - 6'd1))];
+    copies.push_back(copy);
     index_of[copy.serial] = r;
   end
   foreach (rx.delivered[channel][i]) begin
     kgw_rx_pkg::rx_tx_entry entry = rx.delivered[channel][i];
+    int refilled = (position < records.size() - kgw_rx_pkg::QUEUE_ENTRIES) ? position
+                   : records.size() - kgw_rx_pkg::QUEUE_ENTRIES;
+    int room = 0;
+    int lower = -1;
     int r;
     if (!index_of.exists(entry.serial)) continue;
     r = index_of[entry.serial];
-    if (position >= order.size()) begin
-      error($sformatf("%s: channel %0d sent record %0d after all %0d", label, channel, r, order.size()));
-    end else if (order[position] != r) begin
-      error($sformatf("%s: channel %0d sent record %0d (%s) as frame %0d, expected record %0d (id 0x%0h)", label,
-                      channel, r, entry.describe(), position, order[position], records[order[position]].id));
+
+    // Lower keys or earlier frames of the key still waiting, and room for the refilled frames
+    foreach (copies[k]) begin
+      if (sent.exists(k) || k == r) continue;
+      if (copies[k].key < entry.key || (copies[k].key == entry.key && k < r)) begin
+        if (k < kgw_rx_pkg::QUEUE_ENTRIES || copies[k].key == entry.key) lower = k;
+      end
+      if (k >= kgw_rx_pkg::QUEUE_ENTRIES && copies[k].key >= entry.key) room++;
+    end
+    if (r >= kgw_rx_pkg::QUEUE_ENTRIES) room++;
+    if (position >= records.size()) begin
+      error($sformatf("%s: channel %0d sent record %0d after all %0d", label, channel, r, records.size()));
+    end else if (lower >= 0) begin
+      error($sformatf("%s: channel %0d sent record %0d (%s) as frame %0d while record %0d (%s) waits in the queue or comes first in its ID",
+                      label, channel, r, entry.describe(), position, lower, copies[lower].describe()));
+    end else if (refilled - from_backlog > room) begin
+      error($sformatf("%s: channel %0d sent record %0d (%s) as frame %0d, when %0d refilled frames wait and only %0d backlog frames have a key at or above it",
+                      label, channel, r, entry.describe(), position, refilled - from_backlog, room));
     end else begin
       in_order++;
     end
+    sent[r] = 1'b1;
+    if (r >= kgw_rx_pkg::QUEUE_ENTRIES) from_backlog++;
     if (previous == null) begin
       if (entry.timing != kgw_rx_pkg::OFFER_AT_LAUNCH || entry.offer_clock > entry.expected_clock) begin
         error($sformatf("%s: channel %0d first frame %s offered at clock %0d as %s, launch clock %0d", label, channel,
@@ -86,7 +90,7 @@ task automatic backlog_check_channel(string label, int stream, int first_copy, i
   if (position != records.size()) begin
     error($sformatf("%s: channel %0d sent %0d of the %0d records", label, channel, position, records.size()));
   end
-  $display("%s: channel %0d sent %0d of %0d records, %0d in the stated order, %0d within one clock of launch or status",
+  $display("%s: channel %0d sent %0d of %0d records, %0d in an order the queue allows, %0d within one clock of launch or status",
            label, channel, position, records.size(), in_order, timed);
 endtask
 
@@ -109,10 +113,10 @@ task automatic backlog_run(string label, int stream, int channel, bit [15:0] seq
   wait_ns(launch_after_ns / 2);
   reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
   $display("%s: before the launch, %0d queued and %0d in the backlog, model %0d and %0d", label, status[5:0],
-           status[23:16], rx.queue[channel].size(), rx.backlog[channel].size());
-  if (status[5:0] != 6'(rx.queue[channel].size()) || status[23:16] != 8'(rx.backlog[channel].size())) begin
+           status[23:16], rx.queued_count(channel), rx.backlog_count(channel));
+  if (status[5:0] != 6'(rx.queued_count(channel)) || status[23:16] != 8'(rx.backlog_count(channel))) begin
     error($sformatf("%s: channel %0d status 0x%08h, model %0d queued and %0d in the backlog", label, channel, status,
-                    rx.queue[channel].size(), rx.backlog[channel].size()));
+                    rx.queued_count(channel), rx.backlog_count(channel)));
   end
   rx_drain(3_000_000);
   backlog_check_channel(label, stream, first_copy, channel, records, in_order, timed);

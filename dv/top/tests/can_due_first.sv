@@ -82,7 +82,7 @@ endfunction
 task automatic test_can_due_first();
   int streams[$] = '{74, 75, 76, 77};
   bit [28:0] late_ids[$] = '{29'h100, 29'h180, 29'h200, 29'h280, 29'h300, 29'h0C0, 29'h1ABCDE5};
-  // The due IDs share no backlog filter hash with the held IDs, which would hold them for the held launch
+  // The due IDs are none of the held IDs, which would hold them behind the held frames of their ID
   bit [28:0] due_ids[$] = '{29'h014, 29'h251, 29'h7A0, 29'h1F000004};
   bit [28:0] due_repeat_ids[$] = '{29'h014, 29'h123, 29'h7A0};
   bit [29:0] none[$];

@@ -40,9 +40,10 @@ endfunction
 
 // Idle controller over every frame delivered on a channel, from the frames' own launch times. The controller is
 // idle from the clock after a status until the next header offer. In every such gap, each frame that is due and
-// not held back by an earlier frame of its key must see a header offered by the later of its due clock and the
-// clock after the status. Gaps are taken between the spans from a frame's first offer to its "done", so with
-// aborts the gaps inside a span are not checked. Returns the frames that waited.
+// not held back by an earlier frame of its key must see a header offered by the latest of its due clock, the
+// clock after the status and the clock by which the backlog rules surely queue it. Gaps are taken between the
+// spans from a frame's first offer to its "done", so with aborts the gaps inside a span are not checked.
+// Returns the frames that waited.
 function automatic int idle_check(string label, int channel, output longint worst_clocks, output int at_launch);
   kgw_rx_pkg::rx_tx_entry frames[$] = rx.delivered[channel];
   longint waited[$];
@@ -82,6 +83,7 @@ function automatic int idle_check(string label, int channel, output longint wors
     if (next.offer_clock > covered + 1) begin
       foreach (frames[i]) begin
         longint bound = (due[i] > covered + 1) ? due[i] : covered + 1;
+        if (frames[i].queued_clock > bound) bound = frames[i].queued_clock;
         if (frames[i].offer_clock < next.offer_clock || due[i] >= next.offer_clock) continue;
         if (idle_key_blocked(channel, frames[i], next.offer_clock)) continue;
         if (next.offer_clock > bound) waited[i] += next.offer_clock - bound;
@@ -114,13 +116,13 @@ function automatic int idle_check(string label, int channel, output longint wors
   return late_frames;
 endfunction
 
-// Queue, backlog and lists of a channel, from CHANNEL_STATUS and from the model
+// Queue and backlog of a channel, from CHANNEL_STATUS and from the model
 task automatic idle_show_channel(string label, int channel, string when);
   bit [31:0] status;
   reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
-  $display("%s: %s, channel %0d holds %0d queued, %0d in the backlog in %0d lists (model %0d, %0d, %0d lists)", label,
-           when, channel, status[5:0], status[23:16], status[27:24], rx.queue[channel].size(),
-           rx.backlog[channel].size(), rx.lists_in_use(channel));
+  $display("%s: %s, channel %0d holds %0d queued, %0d in the backlog of %0d keys (model %0d, %0d, %0d keys)", label,
+           when, channel, status[5:0], status[23:16], status[31:24], rx.queued_count(channel),
+           rx.backlog_count(channel), rx.backlog_keys(channel));
 endtask
 
 // Every frame of a channel delivered once, none dropped by the statistics registers, equal keys in order

@@ -1,4 +1,4 @@
-// Eight backlog lists in use
+// Early frames of seven launch times behind a full queue
 
 // Base IDs from a start value whose backlog filter hash is the given one
 function automatic void idle_ids_of_hash(bit [3:0] hash, int from, int count, ref bit [28:0] ids[$]);
@@ -40,10 +40,9 @@ task automatic test_can_eight_lists();
   longint start_ns;
   longint worst_clocks;
   int at_launch;
-  $display("can_eight_lists: channel 1 takes 40 records without data for launch T + 150 us, all of filter hash %0d,",
-           large_hash);
-  $display("can_eight_lists: then seven one-frame containers for T + 50, 52, ..., 62 us, each frame alone on its hash,");
-  $display("can_eight_lists: so that eight backlog lists are in use; the controller answers done within 2 to 30 clocks");
+  $display("can_eight_lists: channel 1 takes 40 records without data for launch T + 150 us, then seven one-frame");
+  $display("can_eight_lists: containers for T + 50, 52, ..., 62 us, so that the backlog holds eight launch times and");
+  $display("can_eight_lists: each early frame takes a queue entry by exchange; the controller answers done within 2 to 30 clocks");
   rx_bring_up(2.0e9, 2.0e9);
   rx_stream(stream, 6'(1 << channel), 0);
   table_commit();
@@ -52,14 +51,14 @@ task automatic test_can_eight_lists();
   idle_ids_of_other_hashes(16'(1) << large_hash, 'h010, early_count, early_ids);
   if (large_ids.size() != 40 || early_ids.size() != early_count) error("can_eight_lists: too few IDs of the wanted hashes");
 
-  // Send the 40 records, 32 for the queue and 8 for one backlog list
+  // Send the 40 records, 32 for the queue and 8 for the backlog
   start_ns = rx_linear;
   foreach (large_ids[i]) records.push_back(rx_record(0, large_ids[i], 1'b0, 1'b0, 4'd0));
   container = rx_container(stream, 16'd1, start_ns + 150_000, records);
   rx_send(0, container.bytes);
   idle_wait_unpacked("can_eight_lists", stream, 40);
 
-  // Send the seven early frames, each opening a list of its own
+  // Send the seven early frames, each with a launch time of its own
   foreach (early_ids[k]) begin
     idle_send_one(stream, 16'(2 + k), start_ns + 50_000 + 2_000 * k, early_ids[k]);
     $display("can_eight_lists: id 0x%0h, hash %0d, launches at T + %0d us", early_ids[k],

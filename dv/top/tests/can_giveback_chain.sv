@@ -26,7 +26,7 @@ task automatic test_can_giveback_chain();
   start_ns = rx_linear;
   early_launch = start_ns + 150_000;
 
-  // ID k and the waiting IDs on filter hashes of their own, so that the early frames show the give-back alone
+  // The early frames take IDs on other hashes than k and the waiting IDs, so that they share no ID with them
   k_record = idle_random_record();
   k_key = kgw_rx_pkg::order_key(k_record.ide, k_record.id);
   used[k_key] = 1'b1;

@@ -28,8 +28,8 @@ task automatic test_can_same_id_mix();
     due_first_feed_forwards();
   join_none
 
-  // Place 0x123 past the 32 queued records only. A queued frame of the ID would raise a later copy's launch at
-  // the queue already, and the backlog filter would then have nothing to hold.
+  // Place 0x123 past the 32 queued records only, so that each later 0x123 joins the backlog behind a backlog
+  // frame of its ID and takes its launch time.
   start_ns = rx_linear;
   held_before = rx.review_same_id_held;
   full_launch = start_ns + 600_000;
@@ -60,8 +60,8 @@ task automatic test_can_same_id_mix();
   container = rx_container(85, 16'd1, rx_linear, records);
   rx_send(0, container.bytes);
   expected.push_back(3);
-  $display("can_same_id_mix: queued %0d and %0d in the backlog in %0d lists", rx.queue[channel].size(),
-           rx.backlog[channel].size(), rx.lists_in_use(channel));
+  $display("can_same_id_mix: queued %0d and %0d in the backlog of %0d keys", rx.queued_count(channel),
+           rx.backlog_count(channel), rx.backlog_keys(channel));
 
   wait_until_ns(full_launch - 50_000);
 
@@ -69,7 +69,7 @@ task automatic test_can_same_id_mix();
   $display("can_same_id_mix: %0d frames of 0x123 held behind a later backlog frame of the ID",
            rx.review_same_id_held - held_before);
   if (rx.review_same_id_held - held_before != 3) begin
-    error($sformatf("can_same_id_mix: %0d frames of 0x123 held by the backlog filter, expected 3",
+    error($sformatf("can_same_id_mix: %0d frames of 0x123 held behind a later backlog frame of the ID, expected 3",
                     rx.review_same_id_held - held_before));
   end
   wait_until_ns(full_launch + 50_000);
