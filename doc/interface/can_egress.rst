@@ -161,13 +161,18 @@ controller is free, and backlog frames enter the queue as entries free, in
 launch-time order.
 
 The first frame of the backlog is read ahead, so a refill queues it, and
-makes it eligible if due, at most 6 clocks after the clock in which a queue
-entry frees. The next first frame is then ready at most 16 clocks after the
-entry freed, so frames leave the backlog in a row at one every 16 clocks. An
-exchange queues the backlog frame at most 40 clocks after the clock in which
-its condition first holds, and a frame that joins the backlog takes at most
-15 clocks, both counted from the end of an operation already under way (at
-most 40 clocks). Because the queue holds the earliest frames of the channel
+makes it eligible if due, at most 6 clocks after the clock in which a "done"
+status frees a queue entry, or after the end of an operation already under
+way. The next first frame is then ready at most 16 clocks after the entry
+freed, so frames leave the backlog in a row at one every 16 clocks. A first
+frame that a join or a give-back has just changed is ready when that
+operation ends. An exchange queues the backlog frame at most 40 clocks after
+the clock in which its condition first holds, and a frame that joins the
+backlog takes at most 15 clocks (7 when its key already has frames in the
+backlog), both counted from the end of an operation already under way (at
+most 40 clocks). Exchanges in a row each take up to 40 clocks from the end of
+the one before. An entry counts as within 256 ns of its launch from the
+first clock in which it is, and stays so. Because the queue holds the earliest frames of the channel
 once these operations are done, a due frame waits in the backlog only while
 32 due entries are queued, that is while the controller is busy, and for the
 refills after "done" statuses that leave fewer than 32.
@@ -179,7 +184,10 @@ Each channel serves one operation at a time: an arriving frame, a refill, an
 exchange, or the removal of an entry whose "done" status was taken. Removal
 goes first, then the exchange, then the refill, then an arriving frame. A
 frame that enters the queue takes four clocks, so a channel takes a new frame
-at most once every four clocks, and a frame that joins the backlog takes 15.
+at most once every four clocks, and a frame that joins the backlog takes up
+to 15. An arriving frame waits for the refills and exchanges that the channel
+has to do, and the backlog count in the clock in which the channel serves it
+decides whether it is dropped.
 One shared intake stage takes complete frames from the two virtual channels in
 the order in which their tail flits were accepted (the scheduled one first
 when both came in one clock), and hands each frame to its channel's pipeline.
@@ -372,9 +380,9 @@ Limits
   controller waits up to 16 clocks for the next backlog frame.
 * The intake stage waits while a channel is busy, so a channel whose frames
   join the backlog or are exchanged delays the frames of the other channels
-  by up to 15 clocks for each join and 40 for each exchange (a container of
-  123 records for one channel with a full queue delays them by about 1,400
-  clocks, 4.2 us).
+  by up to 15 clocks for each join, 16 for each refill and 40 for each
+  exchange (a container of 123 records of different keys for one idle
+  channel delays them by up to about 1,500 clocks, 4.5 us).
 * The give-back margin of 256 ns is judged against a count looked ahead
   from registers by three steps of the count. With a fraction in the
   increment, an entry up to 262 ns before its launch can count as within
