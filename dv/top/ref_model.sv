@@ -642,15 +642,15 @@ package kgw_ref_pkg;
       for (int c = 0; c < NUM_CAN; c++) begin
         ref_forward_entry entry;
         bit [29:0] key;
-        bit behind = 1'b0;
+        bit joins;
         int backlog;
         if (!frame.forward_mask[c]) continue;
         key = order_key(frame.ide, frame.id);
-        foreach (held[c][i]) if (!held[c][i].queued && held[c][i].key == key) behind = 1'b1;
         backlog = held[c].size() - queued_count(c);
 
-        // Over the limit, a free queue entry still takes a frame that no backlog frame of its key holds back
-        if ((queued_count(c) >= QUEUE_ENTRIES || behind) && backlog >= backlog_cap[c]) begin
+        // A frame joins the backlog behind a full queue or any backlog frame, and is dropped at the limit
+        joins = queued_count(c) >= QUEUE_ENTRIES || backlog > 0;
+        if (joins && backlog >= backlog_cap[c]) begin
           drops[c] = 1'b1;
           dropped[c]++;
           continue;
@@ -662,7 +662,7 @@ package kgw_ref_pkg;
         entry.arrival_ns = frame.handover_ns;
         entry.queued_ns = frame.handover_ns;
         entry.serial = arrivals++;
-        entry.queued = (queued_count(c) < QUEUE_ENTRIES) && !behind;
+        entry.queued = !joins;
         held[c].push_back(entry);
       end
       return drops;
