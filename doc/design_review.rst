@@ -4,10 +4,13 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
-plan added cases 17 to 22, and a review of the change that puts launch times
+plan added cases 17 to 22, a review of the change that puts launch times
 in the free-running count and adds the CAN egress backlog added cases 23 to
-27. Each fault below was fixed in the plan and the specification, except
-case 26, where the plan already held. The last column names the test or run
+27, and a review of the exact CAN egress backlog, with per-key chains and a
+winner tree in place of launch-time lists and a hash filter, added cases 28
+to 40. Each fault below was fixed in the plan and the specification, except
+cases 26, 34, 35 and 39, where the plan already held or a limit is stated
+instead, as each row says. The last column names the test or run
 that covers it, or says that none does yet.
 
 .. list-table::
@@ -189,8 +192,9 @@ that covers it, or says that none does yet.
        ID from a local forward or a shorter-latency stream that is due
        earlier.
      - High
-     - A per-channel filter by ID hash counts backlog frames, and a frame
-       whose hash has any joins behind them with the launch max rule.
+     - A frame takes the later of its own launch and that of the last frame
+       of its ID that the channel holds, and joins its ID's chain in the
+       backlog (the hash filter of the first fix was replaced after case 28).
      - ``can_egress/same_id_forward``, top ``can_same_id_mix``
    * - 25
      - With a 123-record container due at once, the give-back rule returns
@@ -215,3 +219,99 @@ that covers it, or says that none does yet.
      - The CAN egress chapter states that ID order holds among the 32 queued
        entries and that backlog frames enter in launch and arrival order.
      - ``can_egress/burst_123``, top ``can_backlog_order``
+   * - 28
+     - An early frame behind a large container in the backlog gives back the
+       queued entry of the highest key, which can be one due soon, so that
+       entry needs a second exchange and is offered after its launch.
+     - High
+     - The entry given back is the qualifying one with the latest launch time,
+       ties to the highest key.
+     - ``can_egress/early_behind_large``, ``exchange_no_lead``, top
+       ``can_early_behind_large``
+   * - 29
+     - The winner tree's RAM is not initialised, so after power-up a node can
+       name a leaf outside its subtree or a value no frame has, and an exchange
+       repeats without end while the shared intake stalls all channels.
+     - High
+     - A node's stored winner counts only while its subtree holds an active
+       leaf, its leaf is active and lies in that subtree. The tree proof starts
+       from any RAM contents.
+     - ``can_egress_tree/tree_power_up``, proofs ``tree8`` and ``tree16``
+   * - 30
+     - A frame that joins behind a full queue shortly before its launch waits
+       for an operation under way, its join and its exchange, and a registered
+       give-back candidate can fall due before it is given back.
+     - Medium
+     - An entry within 256 ns of its launch never qualifies, and the CAN egress
+       chapter's Limits give the lead a frame needs (95 clocks, 55 for each in
+       a burst).
+     - ``can_egress_timing/exchange``, ``can_egress/exchange_no_lead``
+   * - 31
+     - One channel's joins and exchanges hold the shared intake and delay the
+       frames of the other channels by thousands of clocks.
+     - Medium
+     - The bound is stated in the chapter's Limits, because launch times lie
+       far beyond it in every use case.
+     - No test measures the bound. Top ``can_egress_acceptance`` runs a
+       123-record container for one channel beside the traffic of the others
+   * - 32
+     - A done that removes an entry in the clock the registered give-back
+       choice is made shifts the sorted queue, so the wrong entry, perhaps the
+       one in the controller, is given back.
+     - Medium
+     - The choice starts again after any insert or removal and is checked again
+       in the give-back clock. The checker asserts that an entry given back is
+       not due, not in the controller and the last of its key.
+     - ``can_egress/burst_123_abort``, ``random``, top ``can_backlog_abort``
+   * - 33
+     - With 255 keys in the backlog a give-back of a new key makes 256 keys,
+       and an 8-bit saturating count drifts.
+     - Medium
+     - A 9-bit key count, shown saturated at 255.
+     - ``can_egress/keys_255``
+   * - 34
+     - A due entry read by a wrap-safe compare becomes not due again after 2.1
+       s.
+     - Medium
+     - None. Queue entries keep a due bit that stays set until they leave.
+     - ``can_egress/long_wait_order``
+   * - 35
+     - Backlog frames of equal launch leave in key-table order, so a low ID
+       that arrived last can go out after higher ones.
+     - Medium
+     - None. The chapter states that ID order holds among the 32 queued entries
+       only and that the order of equal launches of different keys is free.
+     - ``can_egress/equal_launches``, top ``can_equal_launches``
+   * - 36
+     - A frame over the limit may take a free queue entry, which happens only
+       when a done lands in the clock of the decision.
+     - Low
+     - The exception is removed. A frame that would join a backlog at its limit
+       is dropped.
+     - ``can_egress/limit_drop``, top ``can_backlog_limit_max``
+   * - 37
+     - The plan's clock budgets leave out the wait for an operation under way
+       and misstate a join and an exchange.
+     - Low
+     - The chapter gives bounds for a refill, the next first frame, a join, an
+       exchange and the wait before each.
+     - ``can_egress_timing/join``, ``refill``, ``exchange``
+   * - 38
+     - The two-stage free finder can offer the index it has just handed out.
+     - Low
+     - The finder offers no index in the clock after a take, and its checker
+       asserts that it never offers one in use.
+     - ``can_egress_tree/free_random``, ``free_full``
+   * - 39
+     - The plan does not say what an abort does to a queued entry.
+     - Low
+     - None. The chapter already keeps an aborted entry queued, due, so it
+       never qualifies for a give-back.
+     - ``can_egress/burst_123_abort``
+   * - 40
+     - The tree's proof property is false for wrap-safe compares unless the
+       active values lie within half the range.
+     - Low
+     - The proof assumes that window, as the launch times of one channel meet
+       it.
+     - proofs ``tree8`` and ``tree16``
