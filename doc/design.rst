@@ -233,12 +233,14 @@ plus the stream's latency, converted once in the first pass to the count
 that is never stepped, so a time step leaves the wait of every copy
 unchanged wherever the copy is. CAN egress keeps a 32-entry queue per
 channel sorted by ID in flops and compares launch times with the
-free-running count. Frames that do not fit wait in a backlog of up to eight launch-time lists per channel,
-chained through the link RAM in their own cells, and a hash filter keeps
-frames of one ID in order between queue and backlog. A queued entry not yet
-due goes back to the backlog when a backlog frame is about to launch, and
-the first eligible entry in ID order is offered to the controller within one
-clock of its launch time.
+free-running count. Frames that do not fit wait in a backlog of up to 255
+frames per channel, each in a slot of its own with its descriptor, chained
+per ID in arrival order. A key table in flops finds a frame's chain, and a
+winner tree over the chains' first frames, kept in one RAM, gives the
+earliest one for a refill. A queued entry not yet due goes back to the
+backlog as soon as an earlier backlog frame needs its place, and the first
+eligible entry in ID order is offered to the controller within one clock of
+its launch time.
 
 Egress scheduler
 ----------------
