@@ -58,14 +58,23 @@ module kgw_can_egress_tree_formal
 
   assign rst_n = !first_clock && !reset_request;
 
-  // Read the heap RAM and the active bits
+  // Read the heap from the tree's three RAMs, and the active bits
+  // Leaf words hold the value alone, and nodes 0 and 1 are never stored.
   node_t word[NODES];
   logic [LEAVES-1:0] active;
   logic settled;
 
   always_comb begin
-    for (int node = 0; node < NODES; node++) begin
-      word[node] = node_t'(u_tree.u_ram.g_flops.mem[node]);
+    word[0] = '0;
+    word[1] = '0;
+    for (int node = 2; node < LEAVES / 2; node++) begin
+      word[node] = node_t'(u_tree.u_upper_ram.g_flops.mem[node]);
+    end
+    for (int node = LEAVES / 2; node < LEAVES; node++) begin
+      word[node] = node_t'(u_tree.u_bottom_ram.g_flops.mem[node-LEAVES/2]);
+    end
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      word[LEAVES+leaf] = '{value: u_tree.u_leaf_ram.g_flops.mem[leaf], leaf: LEAF_W'(leaf)};
     end
   end
 
@@ -188,7 +197,7 @@ module kgw_can_egress_tree_formal
         assert (taken_leaf == u_tree.taken_leaf_q);
       end
       if (!update_ready) begin
-        assert (walk_leaf == u_tree.leaf_q && ready_before == (u_tree.level_q == LEAF_W'(1)));
+        assert (walk_leaf == u_tree.leaf_q && ready_before == u_tree.fetch);
       end
     end
   end
@@ -204,15 +213,10 @@ module kgw_can_egress_tree_formal
     end
   end
 
-  // When settled, every leaf word names its leaf and every node holds the winner of its children
+  // When settled, every node holds the winner of its children
   // These make the induction hold: the root and each node below it agree with their children.
   always_comb begin
     if (settled && !first_clock) begin
-      for (int leaf = 0; leaf < LEAVES; leaf++) begin
-        if (active[leaf]) begin
-          assert (word[LEAVES + leaf].leaf == LEAF_W'(leaf));
-        end
-      end
       for (int node = 2; node < LEAVES; node++) begin
         assert (counts[node] == child_any[node]);
         if (child_any[node]) begin

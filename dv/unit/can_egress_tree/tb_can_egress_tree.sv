@@ -629,11 +629,20 @@ module tb;
     tree_taken = 1'b0;
   endtask
 
-  // Fill the heap RAM with words that name a leaf inside each node's own subtree or any leaf
+  // Fill the heap RAMs with words that name a leaf inside each node's own subtree or any leaf
   // The active bits of the leaves and the subtree test must keep such words from counting, as
-  // after a power-up, since the tree does not sweep its RAM.
+  // after a power-up, since the tree does not sweep its RAMs.
   task automatic tree_poison_ram();
-    for (int node = 1; node < 2 * ENTRIES; node++) begin
+    for (int leaf = 0; leaf < ENTRIES; leaf++) begin
+      logic [63:0] word;
+      word = 64'($urandom);
+      if (leaf < 128) begin
+        u_tree.u_leaf_ram.g_macros.g_row[0].g_col[0].g_128x64.u_macro.mem[leaf] = word;
+      end else begin
+        u_tree.u_leaf_ram.g_macros.g_row[1].g_col[0].g_128x64.u_macro.mem[leaf % 128] = word;
+      end
+    end
+    for (int node = 1; node < ENTRIES; node++) begin
       int depth;
       int first;
       logic [LEAF_W-1:0] leaf;
@@ -646,12 +655,11 @@ module tb;
         leaf = LEAF_W'($urandom);
       end
       word = 64'({time_t'($urandom), leaf});
-      case (node / 128)
-        0: u_tree.u_ram.g_macros.g_row[0].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
-        1: u_tree.u_ram.g_macros.g_row[1].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
-        2: u_tree.u_ram.g_macros.g_row[2].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
-        default: u_tree.u_ram.g_macros.g_row[3].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
-      endcase
+      if (node < ENTRIES / 2) begin
+        u_tree.u_upper_ram.g_macros.g_row[0].g_col[0].g_128x64.u_macro.mem[node] = word;
+      end else begin
+        u_tree.u_bottom_ram.g_macros.g_row[0].g_col[0].g_128x64.u_macro.mem[node - ENTRIES / 2] = word;
+      end
     end
   endtask
 
@@ -829,6 +837,42 @@ module tb;
     tree_check_root("tree: after reset");
     tree_random_updates(1500, time_t'($urandom), 32'd100000, 30);
     tree_report("tree_power_up");
+  endtask
+
+  // Tie sibling leaves and the leaves of two blocks on three values, so that every level sees ties
+  task automatic test_tree_ties();
+    time_t base;
+    int blocks[2];
+    int sibling_ties;
+    tree_start();
+    sibling_ties = 0;
+    for (int update = 0; update < 3000; update++) begin
+      int leaf;
+
+      // Start again on two new blocks of eight leaves now and then
+      if (update % 150 == 0) begin
+        tree_clear();
+        base = time_t'($urandom);
+        blocks[0] = $urandom_range(ENTRIES / 8 - 1);
+        blocks[1] = $urandom_range(ENTRIES / 8 - 1);
+      end
+
+      leaf = blocks[$urandom_range(1)] * 8 + $urandom_range(7);
+      if (tree_active[leaf] && $urandom_range(3) == 0) begin
+        tree_update(leaf, 1'b0, time_t'($urandom), 1'b0);
+      end else begin
+        tree_update(leaf, 1'b1, base + time_t'($urandom_range(2)), 1'b0);
+      end
+      leaf = tree_expected_leaf();
+      if (leaf >= 0 && tree_active[leaf ^ 1] && tree_value[leaf ^ 1] == tree_value[leaf]) begin
+        sibling_ties++;
+      end
+    end
+    tree_report("tree_ties");
+    $display("tree_ties: %0d roots tied with their sibling leaf", sibling_ties);
+    if (sibling_ties < 250) begin
+      fail("tree_ties: too few roots tied with their sibling leaf");
+    end
   endtask
 
   // Every leaf active, values changed in place, then every leaf removed
@@ -1031,6 +1075,7 @@ module tb;
       "tree_refill": test_tree_refill();
       "tree_reset": test_tree_reset();
       "tree_power_up": test_tree_power_up();
+      "tree_ties": test_tree_ties();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
