@@ -113,8 +113,9 @@ module kgw_can_egress_tree_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_end |-> root_active == expect_any
         && (!expect_any || root_leaf == expect_leaf && root_value == shadow_value[expect_leaf]))
-  else $error("root active %0b leaf %0d value %h, expected active %0b leaf %0d value %h", root_active,
-              root_leaf, root_value, expect_any, expect_leaf, shadow_value[expect_leaf]);
+  else $error("root active %0b leaf %0d value %h, expected active %0b leaf %0d value %h", $sampled(root_active),
+              $sampled(root_leaf), $sampled(root_value), $sampled(expect_any), $sampled(expect_leaf),
+              $sampled(shadow_value[expect_leaf]));
 
   // Hold the root while settled
   a_root_stable :
