@@ -71,10 +71,12 @@ module kgw_can_egress_free_chk #(
     take && used_count < COUNT_W'(ENTRIES - 1) |-> ##2 free_valid)
   else $error("no index offered two clocks after a take");
 
-  // Offer a free entry after two clocks without a take
+  // Offer a free entry after two clocks out of reset without a take
+  // The sampled reset in the first clock keeps the edge that releases the reset out of the count,
+  // as the finder's registers are still reset there while the disable has already ended.
   a_offer_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !take && used_count < COUNT_W'(ENTRIES) ##1 !take |-> ##1 free_valid)
+    rst_n && !take && used_count < COUNT_W'(ENTRIES) ##1 !take |-> ##1 free_valid)
   else $error("no index offered while an entry is free");
 
   // Offer nothing while every entry is in use

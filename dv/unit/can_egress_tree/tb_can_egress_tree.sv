@@ -36,6 +36,15 @@ module tb;
     rst_n = 1'b1;
   endtask
 
+  // Release the reset at a clock edge, as a testbench driving it from that edge does
+  // The registers still see the reset in that clock, while the checkers' disable already ends.
+  task automatic do_reset_at_edge(input int clocks);
+    rst_n <= 1'b0;
+    repeat (clocks) @(posedge clk);
+    rst_n <= 1'b1;
+    #1;
+  endtask
+
   // Free-index finder
 
   logic free_valid;
@@ -190,6 +199,29 @@ module tb;
              free_takes, free_releases, free_full_clocks);
     if (free_full_clocks < 100 || free_takes < 5000) begin
       fail("free_random: too few takes or full clocks");
+    end
+  endtask
+
+  // Reset at clock edges between bursts of random takes and releases
+  task automatic test_free_reset();
+    for (int round = 0; round < 40; round++) begin
+      free_reset_model();
+      repeat ($urandom_range(5, 400)) begin
+        int release_index;
+        bit release_valid;
+        release_index = free_pick_used();
+        release_valid = release_index >= 0 && $urandom_range(99) < 40;
+        free_clock(free_valid && $urandom_range(99) < 70, release_valid, release_valid ? release_index : 0);
+      end
+      free_idle();
+      do_reset_at_edge($urandom_range(1, 3));
+    end
+    free_reset_model();
+    repeat (8) free_clock(1'b0, 1'b0, 0);
+    $display("free_reset: %0d offers checked, %0d takes, %0d releases over 40 resets", free_offers,
+             free_takes, free_releases);
+    if (free_takes < 2000) begin
+      fail("free_reset: too few takes");
     end
   endtask
 
@@ -1067,6 +1099,7 @@ module tb;
     case (test_name)
       "free_random": test_free_random();
       "free_full": test_free_full();
+      "free_reset": test_free_reset();
       "keys_random": test_keys_random();
       "keys_full": test_keys_full();
       "tree_random": test_tree_random();
