@@ -3,7 +3,8 @@
 module kgw_can_egress_keys
   import kgw_can_egress_pkg::*;
 #(
-    parameter int unsigned KEYS = 256
+    parameter int unsigned KEYS = 256,
+    parameter int unsigned GROUP_SIZE = (KEYS >= 32) ? 16 : KEYS / 2
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -36,7 +37,8 @@ module kgw_can_egress_keys
 
   // Allocate entries
   kgw_can_egress_free #(
-      .ENTRIES(KEYS)
+      .ENTRIES(KEYS),
+      .GROUP_SIZE(GROUP_SIZE)
   ) u_free (
       .clk(clk),
       .rst_n(rst_n),

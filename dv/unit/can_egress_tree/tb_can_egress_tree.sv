@@ -602,6 +602,146 @@ module tb;
              keys_inserts, keys_removes);
   endtask
 
+  // Small key table, whose finder works in groups of four
+
+  localparam int SMALL_KEYS = 8;
+  localparam int SMALL_W = $clog2(SMALL_KEYS);
+
+  logic small_lookup_valid;
+  logic [KEY_W-1:0] small_lookup_key;
+  logic small_result_valid;
+  logic small_result_hit;
+  logic [SMALL_W-1:0] small_result_index;
+  logic small_insert_valid;
+  logic [KEY_W-1:0] small_insert_key;
+  logic small_insert_ready;
+  logic [SMALL_W-1:0] small_insert_index;
+  logic small_remove_valid;
+  logic [SMALL_W-1:0] small_remove_index;
+  logic [SMALL_W:0] small_count;
+
+  kgw_can_egress_keys #(
+      .KEYS(SMALL_KEYS)
+  ) u_keys_small (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_valid(small_lookup_valid),
+      .lookup_key(small_lookup_key),
+      .result_valid(small_result_valid),
+      .result_hit(small_result_hit),
+      .result_index(small_result_index),
+      .insert_valid(small_insert_valid),
+      .insert_key(small_insert_key),
+      .insert_ready(small_insert_ready),
+      .insert_index(small_insert_index),
+      .remove_valid(small_remove_valid),
+      .remove_index(small_remove_index),
+      .key_count(small_count)
+  );
+
+  task automatic small_idle();
+    small_lookup_valid = 1'b0;
+    small_lookup_key = '0;
+    small_insert_valid = 1'b0;
+    small_insert_key = '0;
+    small_remove_valid = 1'b0;
+    small_remove_index = '0;
+  endtask
+
+  // Fill and empty the small table at random, with a lookup in every clock
+  task automatic test_keys_small();
+    bit valid[SMALL_KEYS];
+    logic [KEY_W-1:0] key[SMALL_KEYS];
+    logic [KEY_W-1:0] pool[12];
+    keys_answer_t pipe[2];
+    int lookups;
+    int hits;
+    int inserts;
+    int full_clocks;
+    lookups = 0;
+    hits = 0;
+    inserts = 0;
+    full_clocks = 0;
+    foreach (valid[index]) begin
+      valid[index] = 1'b0;
+    end
+    foreach (pool[index]) begin
+      pool[index] = id_key(CAN_ID_W'(index * 3), 1'b0);
+    end
+    pipe[0].valid = 1'b0;
+    pipe[1].valid = 1'b0;
+    for (int clock = 0; clock < 20000; clock++) begin
+      keys_answer_t answer;
+      int count;
+      int remove_index;
+      int insert_choice;
+
+      // Check the answer of two clocks before and the count
+      if (small_result_valid != pipe[1].valid
+          || pipe[1].valid && (small_result_hit != pipe[1].hit
+                               || pipe[1].hit && int'(small_result_index) != pipe[1].index)) begin
+        fail($sformatf("keys_small: result valid %0b hit %0b index %0d, expected valid %0b hit %0b index %0d",
+                       small_result_valid, small_result_hit, small_result_index, pipe[1].valid,
+                       pipe[1].hit, pipe[1].index));
+      end
+      count = 0;
+      foreach (valid[index]) begin
+        count += int'(valid[index]);
+      end
+      if (int'(small_count) != count || (count == SMALL_KEYS && small_insert_ready)) begin
+        fail($sformatf("keys_small: key_count %0d insert_ready %0b, model %0d keys", small_count,
+                       small_insert_ready, count));
+      end
+      full_clocks += int'(count == SMALL_KEYS);
+
+      // Look up a key of the pool against the table before this clock's changes
+      answer.valid = 1'b1;
+      answer.key = pool[$urandom_range(11)];
+      answer.hit = 1'b0;
+      answer.index = 0;
+      foreach (valid[index]) begin
+        if (valid[index] && key[index] == answer.key) begin
+          answer.hit = 1'b1;
+          answer.index = index;
+        end
+      end
+      lookups++;
+      hits += int'(answer.hit);
+      pipe[1] = pipe[0];
+      pipe[0] = answer;
+      small_lookup_valid = 1'b1;
+      small_lookup_key = answer.key;
+
+      // Remove an entry and insert an absent key, more of one or the other by phase
+      remove_index = $urandom_range(SMALL_KEYS - 1);
+      small_remove_valid = valid[remove_index] && $urandom_range(99) < ((clock / 500) % 2 == 0 ? 20 : 70);
+      small_remove_index = SMALL_W'(remove_index);
+      insert_choice = $urandom_range(11);
+      small_insert_valid = small_insert_ready && $urandom_range(99) < ((clock / 500) % 2 == 0 ? 80 : 30);
+      foreach (valid[index]) begin
+        if (valid[index] && key[index] == pool[insert_choice]) begin
+          small_insert_valid = 1'b0;
+        end
+      end
+      small_insert_key = pool[insert_choice];
+      if (small_remove_valid) begin
+        valid[remove_index] = 1'b0;
+      end
+      if (small_insert_valid) begin
+        valid[small_insert_index] = 1'b1;
+        key[small_insert_index] = small_insert_key;
+        inserts++;
+      end
+      step();
+    end
+    small_idle();
+    $display("keys_small: %0d lookups, %0d hits, %0d inserts, %0d clocks full", lookups, hits, inserts,
+             full_clocks);
+    if (full_clocks < 100 || hits < 2000) begin
+      fail("keys_small: too few full clocks or hits");
+    end
+  endtask
+
   // Winner tree
 
   localparam int LEAF_W = $clog2(ENTRIES);
@@ -1066,6 +1206,7 @@ module tb;
     rst_n = 1'b0;
     free_idle();
     keys_idle();
+    small_idle();
     tree_idle();
     free_offers = 0;
     free_takes = 0;
@@ -1102,6 +1243,7 @@ module tb;
       "free_reset": test_free_reset();
       "keys_random": test_keys_random();
       "keys_full": test_keys_full();
+      "keys_small": test_keys_small();
       "tree_random": test_tree_random();
       "tree_full": test_tree_full();
       "tree_wrap": test_tree_wrap();
@@ -1114,6 +1256,7 @@ module tb;
 
     free_idle();
     keys_idle();
+    small_idle();
     tree_idle();
     repeat (4) step();
     if (errors == 0) begin
