@@ -36,6 +36,15 @@ module tb;
     rst_n = 1'b1;
   endtask
 
+  // Release the reset at a clock edge, as a testbench driving it from that edge does
+  // The registers still see the reset in that clock, while the checkers' disable already ends.
+  task automatic do_reset_at_edge(input int clocks);
+    rst_n <= 1'b0;
+    repeat (clocks) @(posedge clk);
+    rst_n <= 1'b1;
+    #1;
+  endtask
+
   // Free-index finder
 
   logic free_valid;
@@ -190,6 +199,29 @@ module tb;
              free_takes, free_releases, free_full_clocks);
     if (free_full_clocks < 100 || free_takes < 5000) begin
       fail("free_random: too few takes or full clocks");
+    end
+  endtask
+
+  // Reset at clock edges between bursts of random takes and releases
+  task automatic test_free_reset();
+    for (int round = 0; round < 40; round++) begin
+      free_reset_model();
+      repeat ($urandom_range(5, 400)) begin
+        int release_index;
+        bit release_valid;
+        release_index = free_pick_used();
+        release_valid = release_index >= 0 && $urandom_range(99) < 40;
+        free_clock(free_valid && $urandom_range(99) < 70, release_valid, release_valid ? release_index : 0);
+      end
+      free_idle();
+      do_reset_at_edge($urandom_range(1, 3));
+    end
+    free_reset_model();
+    repeat (8) free_clock(1'b0, 1'b0, 0);
+    $display("free_reset: %0d offers checked, %0d takes, %0d releases over 40 resets", free_offers,
+             free_takes, free_releases);
+    if (free_takes < 2000) begin
+      fail("free_reset: too few takes");
     end
   endtask
 
@@ -570,6 +602,146 @@ module tb;
              keys_inserts, keys_removes);
   endtask
 
+  // Small key table, whose finder works in groups of four
+
+  localparam int SMALL_KEYS = 8;
+  localparam int SMALL_W = $clog2(SMALL_KEYS);
+
+  logic small_lookup_valid;
+  logic [KEY_W-1:0] small_lookup_key;
+  logic small_result_valid;
+  logic small_result_hit;
+  logic [SMALL_W-1:0] small_result_index;
+  logic small_insert_valid;
+  logic [KEY_W-1:0] small_insert_key;
+  logic small_insert_ready;
+  logic [SMALL_W-1:0] small_insert_index;
+  logic small_remove_valid;
+  logic [SMALL_W-1:0] small_remove_index;
+  logic [SMALL_W:0] small_count;
+
+  kgw_can_egress_keys #(
+      .KEYS(SMALL_KEYS)
+  ) u_keys_small (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_valid(small_lookup_valid),
+      .lookup_key(small_lookup_key),
+      .result_valid(small_result_valid),
+      .result_hit(small_result_hit),
+      .result_index(small_result_index),
+      .insert_valid(small_insert_valid),
+      .insert_key(small_insert_key),
+      .insert_ready(small_insert_ready),
+      .insert_index(small_insert_index),
+      .remove_valid(small_remove_valid),
+      .remove_index(small_remove_index),
+      .key_count(small_count)
+  );
+
+  task automatic small_idle();
+    small_lookup_valid = 1'b0;
+    small_lookup_key = '0;
+    small_insert_valid = 1'b0;
+    small_insert_key = '0;
+    small_remove_valid = 1'b0;
+    small_remove_index = '0;
+  endtask
+
+  // Fill and empty the small table at random, with a lookup in every clock
+  task automatic test_keys_small();
+    bit valid[SMALL_KEYS];
+    logic [KEY_W-1:0] key[SMALL_KEYS];
+    logic [KEY_W-1:0] pool[12];
+    keys_answer_t pipe[2];
+    int lookups;
+    int hits;
+    int inserts;
+    int full_clocks;
+    lookups = 0;
+    hits = 0;
+    inserts = 0;
+    full_clocks = 0;
+    foreach (valid[index]) begin
+      valid[index] = 1'b0;
+    end
+    foreach (pool[index]) begin
+      pool[index] = id_key(CAN_ID_W'(index * 3), 1'b0);
+    end
+    pipe[0].valid = 1'b0;
+    pipe[1].valid = 1'b0;
+    for (int clock = 0; clock < 20000; clock++) begin
+      keys_answer_t answer;
+      int count;
+      int remove_index;
+      int insert_choice;
+
+      // Check the answer of two clocks before and the count
+      if (small_result_valid != pipe[1].valid
+          || pipe[1].valid && (small_result_hit != pipe[1].hit
+                               || pipe[1].hit && int'(small_result_index) != pipe[1].index)) begin
+        fail($sformatf("keys_small: result valid %0b hit %0b index %0d, expected valid %0b hit %0b index %0d",
+                       small_result_valid, small_result_hit, small_result_index, pipe[1].valid,
+                       pipe[1].hit, pipe[1].index));
+      end
+      count = 0;
+      foreach (valid[index]) begin
+        count += int'(valid[index]);
+      end
+      if (int'(small_count) != count || (count == SMALL_KEYS && small_insert_ready)) begin
+        fail($sformatf("keys_small: key_count %0d insert_ready %0b, model %0d keys", small_count,
+                       small_insert_ready, count));
+      end
+      full_clocks += int'(count == SMALL_KEYS);
+
+      // Look up a key of the pool against the table before this clock's changes
+      answer.valid = 1'b1;
+      answer.key = pool[$urandom_range(11)];
+      answer.hit = 1'b0;
+      answer.index = 0;
+      foreach (valid[index]) begin
+        if (valid[index] && key[index] == answer.key) begin
+          answer.hit = 1'b1;
+          answer.index = index;
+        end
+      end
+      lookups++;
+      hits += int'(answer.hit);
+      pipe[1] = pipe[0];
+      pipe[0] = answer;
+      small_lookup_valid = 1'b1;
+      small_lookup_key = answer.key;
+
+      // Remove an entry and insert an absent key, more of one or the other by phase
+      remove_index = $urandom_range(SMALL_KEYS - 1);
+      small_remove_valid = valid[remove_index] && $urandom_range(99) < ((clock / 500) % 2 == 0 ? 20 : 70);
+      small_remove_index = SMALL_W'(remove_index);
+      insert_choice = $urandom_range(11);
+      small_insert_valid = small_insert_ready && $urandom_range(99) < ((clock / 500) % 2 == 0 ? 80 : 30);
+      foreach (valid[index]) begin
+        if (valid[index] && key[index] == pool[insert_choice]) begin
+          small_insert_valid = 1'b0;
+        end
+      end
+      small_insert_key = pool[insert_choice];
+      if (small_remove_valid) begin
+        valid[remove_index] = 1'b0;
+      end
+      if (small_insert_valid) begin
+        valid[small_insert_index] = 1'b1;
+        key[small_insert_index] = small_insert_key;
+        inserts++;
+      end
+      step();
+    end
+    small_idle();
+    $display("keys_small: %0d lookups, %0d hits, %0d inserts, %0d clocks full", lookups, hits, inserts,
+             full_clocks);
+    if (full_clocks < 100 || hits < 2000) begin
+      fail("keys_small: too few full clocks or hits");
+    end
+  endtask
+
   // Winner tree
 
   localparam int LEAF_W = $clog2(ENTRIES);
@@ -629,11 +801,20 @@ module tb;
     tree_taken = 1'b0;
   endtask
 
-  // Fill the heap RAM with words that name a leaf inside each node's own subtree or any leaf
+  // Fill the heap RAMs with words that name a leaf inside each node's own subtree or any leaf
   // The active bits of the leaves and the subtree test must keep such words from counting, as
-  // after a power-up, since the tree does not sweep its RAM.
+  // after a power-up, since the tree does not sweep its RAMs.
   task automatic tree_poison_ram();
-    for (int node = 1; node < 2 * ENTRIES; node++) begin
+    for (int leaf = 0; leaf < ENTRIES; leaf++) begin
+      logic [63:0] word;
+      word = 64'($urandom);
+      if (leaf < 128) begin
+        u_tree.u_leaf_ram.g_macros.g_row[0].g_col[0].g_128x64.u_macro.mem[leaf] = word;
+      end else begin
+        u_tree.u_leaf_ram.g_macros.g_row[1].g_col[0].g_128x64.u_macro.mem[leaf % 128] = word;
+      end
+    end
+    for (int node = 1; node < ENTRIES; node++) begin
       int depth;
       int first;
       logic [LEAF_W-1:0] leaf;
@@ -646,12 +827,11 @@ module tb;
         leaf = LEAF_W'($urandom);
       end
       word = 64'({time_t'($urandom), leaf});
-      case (node / 128)
-        0: u_tree.u_ram.g_macros.g_row[0].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
-        1: u_tree.u_ram.g_macros.g_row[1].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
-        2: u_tree.u_ram.g_macros.g_row[2].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
-        default: u_tree.u_ram.g_macros.g_row[3].g_col[0].g_128x64.u_macro.mem[node % 128] = word;
-      endcase
+      if (node < ENTRIES / 2) begin
+        u_tree.u_upper_ram.g_macros.g_row[0].g_col[0].g_128x64.u_macro.mem[node] = word;
+      end else begin
+        u_tree.u_bottom_ram.g_macros.g_row[0].g_col[0].g_128x64.u_macro.mem[node - ENTRIES / 2] = word;
+      end
     end
   endtask
 
@@ -831,6 +1011,42 @@ module tb;
     tree_report("tree_power_up");
   endtask
 
+  // Tie sibling leaves and the leaves of two blocks on three values, so that every level sees ties
+  task automatic test_tree_ties();
+    time_t base;
+    int blocks[2];
+    int sibling_ties;
+    tree_start();
+    sibling_ties = 0;
+    for (int update = 0; update < 3000; update++) begin
+      int leaf;
+
+      // Start again on two new blocks of eight leaves now and then
+      if (update % 150 == 0) begin
+        tree_clear();
+        base = time_t'($urandom);
+        blocks[0] = $urandom_range(ENTRIES / 8 - 1);
+        blocks[1] = $urandom_range(ENTRIES / 8 - 1);
+      end
+
+      leaf = blocks[$urandom_range(1)] * 8 + $urandom_range(7);
+      if (tree_active[leaf] && $urandom_range(3) == 0) begin
+        tree_update(leaf, 1'b0, time_t'($urandom), 1'b0);
+      end else begin
+        tree_update(leaf, 1'b1, base + time_t'($urandom_range(2)), 1'b0);
+      end
+      leaf = tree_expected_leaf();
+      if (leaf >= 0 && tree_active[leaf ^ 1] && tree_value[leaf ^ 1] == tree_value[leaf]) begin
+        sibling_ties++;
+      end
+    end
+    tree_report("tree_ties");
+    $display("tree_ties: %0d roots tied with their sibling leaf", sibling_ties);
+    if (sibling_ties < 250) begin
+      fail("tree_ties: too few roots tied with their sibling leaf");
+    end
+  endtask
+
   // Every leaf active, values changed in place, then every leaf removed
   task automatic test_tree_full();
     int order[$];
@@ -990,6 +1206,7 @@ module tb;
     rst_n = 1'b0;
     free_idle();
     keys_idle();
+    small_idle();
     tree_idle();
     free_offers = 0;
     free_takes = 0;
@@ -1023,19 +1240,23 @@ module tb;
     case (test_name)
       "free_random": test_free_random();
       "free_full": test_free_full();
+      "free_reset": test_free_reset();
       "keys_random": test_keys_random();
       "keys_full": test_keys_full();
+      "keys_small": test_keys_small();
       "tree_random": test_tree_random();
       "tree_full": test_tree_full();
       "tree_wrap": test_tree_wrap();
       "tree_refill": test_tree_refill();
       "tree_reset": test_tree_reset();
       "tree_power_up": test_tree_power_up();
+      "tree_ties": test_tree_ties();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
     free_idle();
     keys_idle();
+    small_idle();
     tree_idle();
     repeat (4) step();
     if (errors == 0) begin
