@@ -428,7 +428,7 @@
       void'(make_frame(0, 29'(16'h400 + i), 1'b1, 1'b1, 4'($urandom_range(0, 15)), now + 90000, 0));
     end
     while (held_count[0] < 60) @(posedge clk);
-    repeat (20) @(posedge clk);
+    wait_backlog_settled(0, settle_clocks(60 - QUEUE_DEPTH, 0));
     csr_read(int'(REG_CHANNEL_STATUS_BASE), rdata);
     if (rdata[23:16] != 8'd28) fail($sformatf("%0d frames in the backlog before the reset, expected 28", rdata[23:16]));
     $display("[%0d] reset with %0d frames queued and %0d in the backlog", cycle, rdata[5:0], rdata[23:16]);
@@ -708,6 +708,34 @@
         reported++;
       end
     end
+  endtask
+
+  // Poll a channel's backlog count until it has held still for longer than one join can take
+  // Frames whose tails were accepted can still wait in the intake, each joining within the bound of an
+  // operation under way and its join, so a count that holds for longer than that has taken them all.
+  task automatic wait_backlog_settled(input int channel, input int limit);
+    longint start;
+    longint changed;
+    int previous;
+    bit moving;
+    start = cycle;
+    changed = cycle;
+    previous = -1;
+    start_polling(channel);
+    while (cycle - changed <= settle_clocks(1, 0) && cycle - start < limit) begin
+      @(posedge clk);
+      if (poll_value.size() > 0 && int'(poll_value[poll_value.size() - 1][23:16]) != previous) begin
+        previous = int'(poll_value[poll_value.size() - 1][23:16]);
+        changed = poll_cycle[poll_cycle.size() - 1];
+      end
+    end
+    moving = cycle - changed <= settle_clocks(1, 0);
+    stop_polling();
+    if (moving) begin
+      fail($sformatf("channel %0d: backlog count still moving %0d clocks after the last tail", channel, cycle - start));
+    end
+    $display("[%0d] channel %0d backlog count at %0d since clock %0d, %0d clocks after the last tail", cycle, channel, previous,
+             changed, changed - start);
   endtask
 
   // Give back an entry for an earlier backlog frame whatever its lead
