@@ -18,8 +18,10 @@ module tb;
   // Clock figures of the backlog
   localparam int EXCHANGE_MARGIN_NS = 256;
   localparam int IDLE_INTAKE_CLOCKS = 7;
+  localparam int ENTER_CLOCKS = 4;
   localparam int JOIN_CLOCKS = 15;
   localparam int REFILL_CLOCKS = 6;
+  localparam int REFILL_ROW_CLOCKS = 16;
   localparam int EXCHANGE_CLOCKS = 40;
   localparam int OPERATION_CLOCKS = 40;
   localparam int LATE_JOIN_CLOCKS = 95;
@@ -52,6 +54,8 @@ module tb;
     bit          dropped;
     bit          in_controller;
     bit          late;
+    bit          late_possible;
+    longint      intake_deadline;
     bit          reached;
     bit          drop_expected;
     bit          prompt;
@@ -204,6 +208,12 @@ module tb;
   int held_count[NUM_CAN];
   int handovers[NUM_CAN][$];
   bit handover_done[NUM_CAN][$];
+  int intake_waiting[$];
+  longint intake_free_cycle;
+  int last_tail_serial;
+  longint channel_busy_cycle[NUM_CAN];
+  longint channel_loose_cycle[NUM_CAN];
+  longint channel_full_cycle[NUM_CAN];
 
   // Queue key {base, IDE, extension}
   function automatic logic [KEY_W-1:0] key_of(input can_header_t header);
@@ -264,6 +274,8 @@ module tb;
     frame.dropped = 0;
     frame.in_controller = 0;
     frame.late = 0;
+    frame.late_possible = 0;
+    frame.intake_deadline = -1;
     frame.reached = 0;
     frame.drop_expected = 0;
     frame.prompt = 0;
@@ -288,6 +300,7 @@ module tb;
       frames[serial].launch = now;
     end
     frames[serial].late = !frames[serial].local_forward && time_reached(now, frames[serial].own_launch);
+    bound_intake(serial);
     if (frames[serial].drop_expected) begin
       frames[serial].dropped = 1;
       frames[serial].finished_cycle = cycle;
@@ -310,6 +323,106 @@ module tb;
     frames[serial].finished_cycle = cycle;
   endfunction
 
+  // Bound the clock in which the intake takes a frame, and the clock in which its channel takes it over
+  // The intake takes frames in tail order and waits while the frame's channel finishes what it does,
+  // which is one operation under way at most. Where the model knows every operation of the channel, the
+  // wait ends with the last of them. Tails of both virtual channels in one clock may be taken in either
+  // order, so both frames get the later bound.
+  function automatic void bound_intake(input int serial);
+    int channel;
+    longint take;
+    longint wait_clocks;
+    longint hand;
+    bit joins;
+    channel = frames[serial].channel;
+    take = cycle + IDLE_INTAKE_CLOCKS;
+    if (intake_free_cycle > take) take = intake_free_cycle;
+    frames[serial].intake_deadline = take;
+    if (last_tail_serial >= 0 && frames[last_tail_serial].tail_cycle == cycle) frames[last_tail_serial].intake_deadline = take;
+    last_tail_serial = serial;
+    if (!frames[serial].late && !frames[serial].local_forward) intake_waiting.push_back(serial);
+
+    // Wait for the channel, then let it enter the queue or join the backlog
+    wait_clocks = channel_busy_cycle[channel] - take;
+    if (wait_clocks < 0) wait_clocks = 0;
+    if (wait_clocks > OPERATION_CLOCKS || take <= channel_loose_cycle[channel]) wait_clocks = OPERATION_CLOCKS;
+    hand = take + wait_clocks;
+    intake_free_cycle = hand + 1;
+    joins = frames[serial].drop_expected || held_count[channel] >= QUEUE_DEPTH ||
+            cycle - channel_full_cycle[channel] <= FREE_CLOCKS + OPERATION_CLOCKS;
+    channel_busy_cycle[channel] = hand + (joins ? JOIN_CLOCKS : ENTER_CLOCKS);
+
+    // Leave the channel's timing open while the exchanges that the join can start run
+    if (joins) expect_exchanges(serial, take);
+  endfunction
+
+  // Bound the exchanges that a frame joining the backlog can start
+  // Once a channel has settled, every queued entry launches no later than the backlog's first frames,
+  // so the queue holds the 32 earliest frames and a join can start an exchange only by launching before
+  // the 32nd of the others. While the channel may still be exchanging, any later frame can be given back.
+  // Each exchange makes at most the previous entry of the given-back key qualify, so a chain holds one
+  // exchange more than the frames of any one key.
+  function automatic void expect_exchanges(input int serial, input longint take);
+    int channel;
+    int others;
+    int later;
+    int largest_key;
+    int per_key[logic [KEY_W-1:0]];
+    longint last;
+    channel = frames[serial].channel;
+    others = 0;
+    later = 0;
+    largest_key = 1;
+    foreach (frames[i]) begin
+      if (frames[i].channel == channel && (i == serial || is_held(i))) begin
+        logic [KEY_W-1:0] key;
+        key = key_of(frames[i].header);
+        per_key[key] = per_key.exists(key) ? per_key[key] + 1 : 1;
+        if (per_key[key] > largest_key) largest_key = per_key[key];
+        if (i != serial) begin
+          others++;
+          if (!time_reached(frames[serial].own_launch, frames[i].launch)) later++;
+        end
+      end
+    end
+    if (later == 0 || (take > channel_loose_cycle[channel] && later < others - (QUEUE_DEPTH - 1))) return;
+    last = channel_busy_cycle[channel] + longint'(largest_key + 1) * EXCHANGE_CLOCKS;
+    if (last > channel_loose_cycle[channel]) channel_loose_cycle[channel] = last;
+  endfunction
+
+  // Account for the removal, the refill and the read-ahead of the next first frame after a done status
+  // An aborted frame was due when offered and stays due, so it is never given back and starts no exchange.
+  function automatic void status_sent(input int channel, input bit done);
+    longint start;
+    if (!done) return;
+    start = cycle + FREE_CLOCKS;
+    if (channel_busy_cycle[channel] > start) start = channel_busy_cycle[channel];
+    channel_busy_cycle[channel] = start + REFILL_ROW_CLOCKS;
+  endfunction
+
+  // Mark a frame whose launch the count reaches before the intake has surely taken it
+  // The intake clock shows at no port, so such a frame may be counted late or not.
+  always @(posedge clk) begin
+    for (int k = intake_waiting.size() - 1; k >= 0; k--) begin
+      int serial;
+      serial = intake_waiting[k];
+      if (cycle > frames[serial].intake_deadline) begin
+        intake_waiting.delete(k);
+      end else if (time_reached(now, frames[serial].own_launch)) begin
+        frames[serial].late_possible = 1;
+        intake_waiting.delete(k);
+      end
+    end
+  end
+
+  // Close the intake window of an offered frame and of every frame whose tail came before it
+  // The intake takes frames in tail order, and a frame is offered only after it was taken.
+  function automatic void intake_proven(input int serial);
+    for (int k = intake_waiting.size() - 1; k >= 0; k--) begin
+      if (intake_waiting[k] == serial || frames[intake_waiting[k]].tail_cycle < frames[serial].tail_cycle) intake_waiting.delete(k);
+    end
+  endfunction
+
   // Remember when a channel last held more frames than its queue
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CAN; c++) begin
@@ -317,6 +430,7 @@ module tb;
         crowded_cycle[c] = cycle;
         any_crowded_cycle = cycle;
       end
+      if (held_count[c] >= QUEUE_DEPTH) channel_full_cycle[c] = cycle;
     end
   end
 
@@ -531,6 +645,7 @@ module tb;
             can_tx_status_tag[c] <= tag;
             can_tx_status_done[c] <= !abort;
             status_cycle[c] = cycle;
+            status_sent(c, !abort);
             if (serial >= 0) begin
               frames[serial].in_controller = 0;
               frames[serial].left_controller_cycle = cycle;
@@ -663,6 +778,7 @@ module tb;
       return;
     end
     if (frames[candidate].offer_cycle < 0) frames[candidate].offer_cycle = cycle;
+    intake_proven(candidate);
     check_key_first(candidate, "offered");
     if (!frames[candidate].reached && !time_reached(now_history[1], frames[candidate].launch)) begin
       fail($sformatf("channel %0d frame %0d: offered at %0d before its launch %0d", channel, candidate, now, frames[candidate].launch));
@@ -844,35 +960,57 @@ module tb;
   task automatic final_checks(input bit all_delivered);
     int held;
     int late[NUM_CAN];
+    int open_late[NUM_CAN];
+    int late_total;
+    int open_total;
+    int counted_late;
     int drops[NUM_CAN];
     int out[NUM_CAN];
     logic [31:0] late_register;
     repeat (300) @(posedge clk);
     foreach (late[c]) begin
       late[c] = 0;
+      open_late[c] = 0;
       drops[c] = 0;
       out[c] = 0;
     end
     foreach (frames[i]) begin
       if (frames[i].dropped) drops[frames[i].channel]++;
       if (frames[i].late) late[frames[i].channel]++;
+      if (frames[i].late_possible) open_late[frames[i].channel]++;
       if (frames[i].delivered) out[frames[i].channel]++;
       if (all_delivered && !frames[i].delivered && !frames[i].dropped) fail($sformatf("frame %0d never delivered", i));
       if (frames[i].prompt && frames[i].delivered && !frames[i].late && !frames[i].measured) fail($sformatf("frame %0d delivered without a latency check", i));
     end
     $display("[%0d] %0d offers checked against their launch, worst %0d clocks", cycle, latency_checked, latency_worst);
+    late_total = 0;
+    open_total = 0;
+    counted_late = 0;
+    foreach (late[c]) begin
+      late_total += late[c];
+      open_total += open_late[c];
+      counted_late += stat_count[c][STAT_LATE];
+    end
+    $display("[%0d] %0d frames late on arrival, %0d more launching before the intake surely took them", cycle, late_total, open_total);
     held = 0;
     foreach (cell_owned[h]) if (cell_owned[h]) held++;
     if (all_delivered && held != 0) fail($sformatf("%0d cells never freed", held));
     for (int c = 0; c < NUM_CAN; c++) begin
       if (stat_count[c][STAT_FRAMES_OUT] != out[c]) fail($sformatf("channel %0d: %0d frames out counted, expected %0d", c, stat_count[c][STAT_FRAMES_OUT], out[c]));
-      if (stat_count[c][STAT_LATE] != late[c]) fail($sformatf("channel %0d: %0d late counted, expected %0d", c, stat_count[c][STAT_LATE], late[c]));
+      if (stat_count[c][STAT_LATE] < late[c] || stat_count[c][STAT_LATE] > late[c] + open_late[c]) begin
+        fail($sformatf("channel %0d: %0d late counted, expected %0d to %0d", c, stat_count[c][STAT_LATE], late[c], late[c] + open_late[c]));
+      end
       if (stat_count[c][32'(DROP_TX_QUEUE_FULL)] != drops[c]) fail($sformatf("channel %0d: %0d queue-full drops counted, expected %0d", c, stat_count[c][32'(DROP_TX_QUEUE_FULL)], drops[c]));
       if (stat_count[c][STAT_ABORTS] != expected_aborts[c]) fail($sformatf("channel %0d: %0d aborts counted, expected %0d", c, stat_count[c][STAT_ABORTS], expected_aborts[c]));
       if (stat_count[c][STAT_STALE_STATUS] != expected_stale[c]) fail($sformatf("channel %0d: %0d stale statuses counted, expected %0d", c, stat_count[c][STAT_STALE_STATUS], expected_stale[c]));
     end
     csr_read(REG_LATE_COUNT, late_register);
-    if (late_register != 32'(late[0] + late[1] + late[2] + late[3] + late[4] + late[5])) fail($sformatf("LATE_COUNT reads %0d", late_register));
+
+    // Expect the late frames counted on the channels, each of them within its bounds
+    if (late_register != 32'(counted_late) || counted_late < late_total || counted_late > late_total + open_total) begin
+      fail($sformatf("LATE_COUNT reads %0d, %0d late frames counted on the channels, expected %0d to %0d", late_register,
+                     counted_late, late_total, late_total + open_total));
+    end
   endtask
 
   function automatic void clear_model();
@@ -890,9 +1028,15 @@ module tb;
       expected_stale[c] = 0;
     end
     delivered_total = 0;
+    intake_waiting.delete();
+    intake_free_cycle = -1000;
+    last_tail_serial = -1;
     any_crowded_cycle = -CROWD_CLOCKS - 1;
     foreach (held_count[c]) begin
       held_count[c] = 0;
+      channel_busy_cycle[c] = -1000;
+      channel_loose_cycle[c] = -1000;
+      channel_full_cycle[c] = -1000;
       status_cycle[c] = -1000;
       crowded_cycle[c] = -CROWD_CLOCKS - 1;
       handovers[c].delete();
