@@ -421,9 +421,13 @@ and it never rises while it does.
 
 The unit testbench (``dv/unit/can_egress``) predicts every handover from its
 own model of this chapter. It checks payloads and cell frees against the
-frames it sent, same-key order, launch times as a lower bound, ID order on a
-channel that has held no more than 32 frames for 3,000 clocks, and every
-statistics count and ``LATE_COUNT``.
+frames it sent, same-key order, launch times as a lower bound, ID order
+among the entries it knows to be queued, and every statistics count. A frame
+whose launch falls between the acceptance of its tail and the latest clock
+in which the intake can have taken it may be counted late or not, so late
+counts and ``LATE_COUNT`` are checked to lie between the frames surely late
+and those together with such frames (up to 3 per seed in ``random``, none in
+the other tests).
 
 .. list-table:: Unit tests
    :header-rows: 1
