@@ -78,6 +78,10 @@ module kgw_packer_select
 
   logic       start;
   logic       pick_port;
+  logic       pick_port_q;
+  logic [NUM_PORTS-1:0] fire_valid_q;
+  logic       fire_taken_q;
+  logic       heads_settled;
   stream_t    stream;
   logic [LINEAR_W-1:0] container_time;
   logic [NUM_PORTS-1:0][2:0] restart_count;
@@ -133,13 +137,32 @@ module kgw_packer_select
   // Build the earlier container time first, port A on a tie
   assign pick_port = fire_valid[1] && (!fire_valid[0]
                      || fire_data[1].container_time < fire_data[0].container_time);
+  // Compare the heads a clock before a build starts on them
+  // A head that arrived or moved in the last clock waits one clock, so that the compare of the two
+  // container times ends in a register and not in the fire queues' handshake.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fire_valid_q <= '0;
+      fire_taken_q <= 1'b0;
+    end else begin
+      fire_valid_q <= fire_valid;
+      fire_taken_q <= |fire_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_port_q <= pick_port;
+  end
+
+  assign heads_settled = (fire_valid == fire_valid_q) && !fire_taken_q;
+
   assign start = (state == SEL_IDLE) && operational && sweep_done && !pause_request
-                 && send_ready && (|fire_valid);
-  assign fire_ready[0] = start && !pick_port;
-  assign fire_ready[1] = start && pick_port;
+                 && send_ready && (|fire_valid) && heads_settled;
+  assign fire_ready[0] = start && !pick_port_q;
+  assign fire_ready[1] = start && pick_port_q;
 
   assign config_read = start;
-  assign config_stream = fire_data[pick_port].stream;
+  assign config_stream = fire_data[pick_port_q].stream;
   assign busy = (state != SEL_IDLE);
 
   // Hold new lookups during a commit pause, one may still be in flight
@@ -484,9 +507,9 @@ module kgw_packer_select
   // Latch the slot
   always_ff @(posedge clk) begin
     if (start) begin
-      stream <= fire_data[pick_port].stream;
-      container_time <= fire_data[pick_port].container_time;
-      restart_count <= fire_data[pick_port].restart_count;
+      stream <= fire_data[pick_port_q].stream;
+      container_time <= fire_data[pick_port_q].container_time;
+      restart_count <= fire_data[pick_port_q].restart_count;
     end
   end
 
