@@ -85,7 +85,7 @@ in place.
      - Queue of 2 entries, IDs drawn from their three low bits
      - 32 entries, 6 channels
    * - CAN egress (one channel with its backlog)
-     - Queue of 2 entries, 4 slots, 32 key entries and tree leaves, backlog
+     - Queue of 2 entries, 4 slots, 8 key entries and tree leaves, backlog
        count of 3 bits with a limit of 0 to 3, 8-bit times, a give-back
        margin of 8 ns, 4-bit cell handles, up to 4 frames of one or two
        cells on four IDs
@@ -423,8 +423,8 @@ be reduced:
 
 * The key stays 30 bits and a frame keeps room for three cells, because
   ``id_key`` and the cell selects are written for those widths.
-* The key table finds free entries in groups of 16 and needs two groups,
-  so it keeps 32 entries, and the winner tree has a leaf for each.
+* The winner tree needs at least 8 leaves, so the key table keeps 8
+  entries, and the tree has a leaf for each.
 * One channel is instantiated directly, so the channel count does not enter.
 
 The harness plays the unit around the channel:
@@ -462,18 +462,15 @@ property compares arrival numbers and the launch times the frames arrived
 with.
 
 Up to four frames arrive within the depth. A new key's join runs through the
-four stages, the key table's lookup and the tree's walk of five levels. The
-cover task reaches a drop at the limit in step 16, a give-back with the
-backlog at its limit in step 27, and a frame that joined the backlog
-entering the queue again in step 30.
-``can_egress.backlog`` runs to depth 27, so it checks the clock that starts
-a give-back but not the give-back's job in the backlog, the refill that ends
-the exchange, or the order of a frame that comes back from the backlog,
+four stages, the key table's lookup and the tree's walk. The cover task
+reaches a drop at the limit in step 16, a give-back with the backlog at its
+limit in step 25, and a frame that joined the backlog entering the queue
+again in step 28. ``can_egress.backlog`` runs to depth 27, so it checks the
+clock that starts a give-back and the two after it, but not the refill that
+ends the exchange or the order of a frame that comes back from the backlog,
 which lie beyond it. Each step from step 25 on about doubles the time. At
-depth 27 ``can_egress.backlog`` took 195 s of processor time on one core.
-A run to depth 30, made before the look-ahead count became a port of the
-channel, passed in 968 s, past the task time-out of 600 s.
-``can_egress.backlog_reach`` took 255 s.
+depth 27 ``can_egress.backlog`` took 275 s of processor time on a shared
+machine, and ``can_egress.backlog_reach`` 148 s.
 
 Assertions in simulation
 ------------------------

@@ -45,7 +45,7 @@ tree: smtbmc bitwuzla
 [script]
 queue: exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2
 channel: exec -expect-return 0 -- sh small_pkg.sh kgw_pkg.sv kgw_pkg_small.sv TIME_W=8 CELL_W=4
-channel: exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2 BACKLOG_W=3 SLOTS=4 SLOT_W=2 KEY_ENTRIES=32 KEY_INDEX_W=5 KEY_COUNT_W=6 GIVEBACK_MARGIN_NS=8
+channel: exec -expect-return 0 -- sh small_pkg.sh kgw_can_egress_pkg.sv kgw_can_egress_pkg_small.sv QUEUE_DEPTH=2 QUEUED_W=2 BACKLOG_W=3 SLOTS=4 SLOT_W=2 KEY_ENTRIES=8 KEY_INDEX_W=3 KEY_COUNT_W=4 GIVEBACK_MARGIN_NS=8
 order: read_slang -DPROVE_ORDER --top kgw_can_egress_queue_formal -f files.f
 offer: read_slang -DPROVE_OFFER --top kgw_can_egress_queue_formal -f files.f
 giveback: read_slang -DPROVE_GIVEBACK --top kgw_can_egress_queue_formal -f files.f
