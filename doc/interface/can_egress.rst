@@ -153,7 +153,10 @@ An exchange changes the backlog count in neither of its two steps, because
 it moves frames that the channel already holds. The entry given back takes
 over the count of the backlog frame, and the backlog frame is no longer
 counted when it enters the queue. The count therefore stays at or below
-``BACKLOG_LIMIT`` in every clock of an exchange.
+``BACKLOG_LIMIT`` in every clock of an exchange. The queued count of
+``CHANNEL_STATUS`` follows the queue entries, so during an exchange it shows
+one entry fewer from the clock after the entry is given back until the
+backlog frame enters the queue, at most 40 clocks.
 
 ID order holds among the 32 queued entries only. When more than 32 frames of
 one channel are due at once, the queue offers its lowest key each time the
