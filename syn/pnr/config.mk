@@ -32,6 +32,8 @@ export POST_MACRO_PLACE_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_tracks.tcl)
 # The units below have many macros whose pins lead far into the logic. Their
 # macros stand in columns with a channel on every pin edge, and M5 keeps
 # 1 um off each pin edge, so that every pin leaves on M4.
+# CAN egress joined them when its backlog RAMs made 72 macros, whose placement
+# by the macro placer left router violations on M4 and M5.
 MACRO_COLUMN_UNITS = stats can_ingress packer buf_mgr egress_sched can_egress
 ifneq ($(filter $(PNR_UNIT),$(MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_place.tcl)
@@ -44,11 +46,8 @@ export PDN_TCL = $(abspath $(PNR_CONFIG_DIR)/pdn.tcl)
 # Floorplan and placement
 # The RAMs of the buffer manager and the statistics unit take most of their
 # area, so these units get a larger core to leave channels between the macros.
-# CAN egress, with 72 macros and the key compares of six channels, left router
-# violations on M4 and M5 at the default.
 CORE_UTILIZATION_buf_mgr = 25
 CORE_UTILIZATION_stats = 25
-CORE_UTILIZATION_can_egress = 32
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 
