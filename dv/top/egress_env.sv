@@ -15,10 +15,19 @@ function automatic void egress_frames(int channel, int streams[$], ref kgw_rx_pk
   frames.sort() with (item.serial);
 endfunction
 
-// Frames free to go by a clock that still wait for their "done", the one in the controller included
-function automatic int egress_waiting(kgw_rx_pkg::rx_tx_entry frames[$], longint ready[$], longint at_clock);
+// Clock from which a frame is due at the channel: the launch that the backlog rules gave it, or its arrival
+// when that is later or the frame came late or was forwarded locally
+function automatic longint egress_due_clock(kgw_rx_pkg::rx_tx_entry entry);
+  longint due;
+  if (entry.late || entry.local_forward) return entry.certain_clock;
+  due = idle_launch_clock(entry.launch);
+  return (entry.certain_clock > due) ? entry.certain_clock : due;
+endfunction
+
+// Frames due by a clock that still wait for their "done", the one in the controller included
+function automatic int egress_waiting(kgw_rx_pkg::rx_tx_entry frames[$], longint due[$], longint at_clock);
   int count = 0;
-  foreach (frames[i]) if (ready[i] <= at_clock && frames[i].done_clock > at_clock) count++;
+  foreach (frames[i]) if (due[i] <= at_clock && frames[i].done_clock > at_clock) count++;
   return count;
 endfunction
 
@@ -86,13 +95,14 @@ task automatic egress_account(string label, int channel, int streams[$], int lim
 endtask
 
 // ID order of the offers on one channel. A frame is free to go from its due clock, or from the clock after the
-// "done" of the frame of its key before it. An offer made while at most 32 frames wait, the one whose status
-// freed the controller included, must take the lowest key of the waiting frames. With more waiting, only the
+// "done" of the frame of its key before it. An offer made while at most 32 frames are due, the one whose status
+// freed the controller included, must take the lowest key of the frames free to go. With more due, only the
 // frames past 32 may have a lower key, since the queue holds 32 of them. The count is the largest over the
 // settle clocks before the offer, which lets a freed entry be refilled first.
 function automatic void egress_order_check(string label, int channel, output int ordered, output int crowded);
   kgw_rx_pkg::rx_tx_entry frames[$] = rx.delivered[channel];
   longint ready[$];
+  longint due[$];
   int reported = 0;
   int wrong = 0;
   ordered = 0;
@@ -105,16 +115,20 @@ function automatic void egress_order_check(string label, int channel, output int
       end
     end
     ready.push_back(free_from);
+    due.push_back(egress_due_clock(frames[i]));
   end
+
+  // Count the due frames from their raised launch, because a frame held behind an earlier frame of its key
+  // still takes a place in the queue or the backlog and can leave a lower key outside the 32 queued
   foreach (frames[o]) begin
     longint offer = frames[o].offer_clock;
-    int most = egress_waiting(frames, ready, offer - EGRESS_ORDER_SETTLE_CLOCKS);
+    int most = egress_waiting(frames, due, offer - EGRESS_ORDER_SETTLE_CLOCKS);
     int allowed;
     int lower = 0;
     int lowest = -1;
-    foreach (ready[i]) begin
-      if (ready[i] > offer - EGRESS_ORDER_SETTLE_CLOCKS && ready[i] < offer) begin
-        int count = egress_waiting(frames, ready, ready[i]);
+    foreach (due[i]) begin
+      if (due[i] > offer - EGRESS_ORDER_SETTLE_CLOCKS && due[i] < offer) begin
+        int count = egress_waiting(frames, due, due[i]);
         if (count > most) most = count;
       end
     end

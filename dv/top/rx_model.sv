@@ -1078,7 +1078,11 @@ package kgw_rx_pkg;
 
     function rx_tx_entry first_waiting(int c, bit [29:0] key);
       rx_tx_entry first;
-      foreach (backlog[c][i]) if (backlog[c][i].key == key && (first == null || backlog[c][i].serial < first.serial)) first = backlog[c][i];
+      foreach (backlog[c][i]) begin
+        rx_tx_entry entry = backlog[c][i];
+        if (entry.key != key || in_full_pool(c, entry)) continue;
+        if (first == null || entry.serial < first.serial) first = entry;
+      end
       return first;
     endfunction
 
@@ -1113,6 +1117,17 @@ package kgw_rx_pkg;
     function rx_pool find_pool(int c, bit [31:0] launch);
       foreach (pools[c][p]) if (pools[c][p].launch == launch) return pools[c][p];
       return null;
+    endfunction
+
+    // A pool with a slot for each of its frames keeps them all in the queue, whichever keys they have
+    function bit in_full_pool(int c, rx_tx_entry entry);
+      rx_pool pool;
+      rx_tx_entry members[$];
+      if (entry.place != PLACE_POOL) return 1'b0;
+      pool = find_pool(c, entry.launch);
+      if (pool == null) return 1'b0;
+      pool_members(c, pool, members);
+      return members.size() <= pool.slots;
     endfunction
 
     function void pool_members(int c, rx_pool pool, ref rx_tx_entry members[$]);
@@ -1212,15 +1227,9 @@ package kgw_rx_pkg;
     // Earliest launch time of the frames that wait in the backlog
     function bit earliest_waiting(int c, output bit [31:0] launch);
       bit found = 1'b0;
-      bit full[bit [31:0]];
-      foreach (pools[c][p]) begin
-        rx_tx_entry members[$];
-        pool_members(c, pools[c][p], members);
-        if (members.size() <= pools[c][p].slots) full[pools[c][p].launch] = 1'b1;
-      end
       foreach (backlog[c][i]) begin
         rx_tx_entry entry = backlog[c][i];
-        if (entry.place == PLACE_POOL && full.exists(entry.launch)) continue;
+        if (in_full_pool(c, entry)) continue;
         if (!found || launch_before(entry.launch, launch)) launch = entry.launch;
         found = 1'b1;
       end

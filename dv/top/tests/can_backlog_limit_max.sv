@@ -28,6 +28,10 @@ task automatic test_can_backlog_limit_max();
   int per_stream[int];
   int early_sent = 0;
   int short_queue_reads = 0;
+  int exchange_reads = 0;
+  int short_allowed_reads = 0;
+  longint read_from;
+  bit exchanging;
   int given_before;
   int dropped_before;
   int modelled_before;
@@ -46,8 +50,9 @@ task automatic test_can_backlog_limit_max();
   wait_ns(10_000);
   given_before = rx.given_back;
 
-  // Fill the queue and the backlog, the last container launching first. While it arrives, the status shows a full
-  // queue and a backlog count that never falls, since an exchange moves frames the channel already holds.
+  // Fill the queue and the backlog, the last container launching first. While it arrives, the backlog count never
+  // falls, since an exchange moves frames the channel already holds. The queue shows 32 entries, or 31 between a
+  // give-back and the entry's refill, which is allowed only while the model has an exchange that may be under way.
   start_ns = rx_linear;
   late_launch = start_ns + 600_000;
   early_launch = start_ns + 150_000;
@@ -63,10 +68,21 @@ task automatic test_can_backlog_limit_max();
       reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
       previous = status[23:16];
       while (rx_linear < until_ns) begin
+        read_from = rx.clock;
         reg_read(WINDOW_CAN_EGRESS, CAN_EGRESS_CHANNEL_STATUS_0 + channel, status);
+        exchanging = rx.exchange_until[channel] >= read_from;
         reads++;
+        exchange_reads += exchanging;
         if (status[23:16] < previous) falls++;
-        if (status[5:0] != 6'(kgw_rx_pkg::QUEUE_ENTRIES)) short_queue_reads++;
+        if (exchanging && status[5:0] == 6'(kgw_rx_pkg::QUEUE_ENTRIES - 1)) begin
+          short_allowed_reads++;
+        end else if (status[5:0] != 6'(kgw_rx_pkg::QUEUE_ENTRIES)) begin
+          short_queue_reads++;
+          if (short_queue_reads <= 4) begin
+            $display("can_backlog_limit_max: status read from clock %0d shows %0d queued, the last exchange ends by clock %0d",
+                     read_from, status[5:0], rx.exchange_until[channel]);
+          end
+        end
         previous = status[23:16];
       end
     end
@@ -74,10 +90,11 @@ task automatic test_can_backlog_limit_max();
     $display("can_backlog_limit_max: stream %0d in, channel 1 holds %0d queued and %0d in the backlog, %0d dropped",
              streams[i], rx.queued_count(channel), rx.backlog_count(channel), rx.tx_queue_full[channel]);
   end
-  $display("can_backlog_limit_max: %0d status reads while stream %0d arrived, %0d exchanges modelled", reads,
-           early_stream, rx.given_back - given_before);
+  $display("can_backlog_limit_max: %0d status reads while stream %0d arrived, %0d exchanges modelled, %0d reads while one may be under way and %0d of them with %0d queued",
+           reads, early_stream, rx.given_back - given_before, exchange_reads, short_allowed_reads,
+           kgw_rx_pkg::QUEUE_ENTRIES - 1);
   if (falls != 0 || short_queue_reads != 0) begin
-    error($sformatf("can_backlog_limit_max: of %0d status reads, %0d show the backlog count falling and %0d fewer than %0d queued",
+    error($sformatf("can_backlog_limit_max: of %0d status reads, %0d show the backlog count falling and %0d fewer than %0d queued, other than 31 during an exchange",
                     reads, falls, short_queue_reads, kgw_rx_pkg::QUEUE_ENTRIES));
   end
   if (rx.given_back - given_before != kgw_rx_pkg::QUEUE_ENTRIES) begin
