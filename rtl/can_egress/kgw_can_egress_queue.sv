@@ -98,6 +98,7 @@ module kgw_can_egress_queue
   logic [QUEUE_DEPTH-1:0] below_other;
   logic [QUEUE_DEPTH-1:0] below_done;
   logic [QUEUE_DEPTH-1:0] below_other_done;
+  logic [QUEUE_DEPTH-1:0] chosen_flags;
   logic select_found;
   logic [INDEX_W-1:0] select_index;
   logic [QUEUE_DEPTH-1:0] retired_onehot;
@@ -123,8 +124,26 @@ module kgw_can_egress_queue
 
   logic insert_due;
 
+  logic [QUEUE_DEPTH-1:0] eligible_ahead;
+  logic [INDEX_W-1:0] ahead_index;
+  logic [QUEUE_DEPTH-1:0] ahead_onehot;
+  logic [QUEUE_DEPTH-1:0] ahead_moved;
+  logic [QUEUE_DEPTH-1:0] chosen_moved;
+  logic insert_first;
+  logic chosen_first;
+  logic keep_found;
+  logic [QUEUE_DEPTH-1:0] keep_onehot;
+  can_header_t keep_header;
+  logic idle_next;
+  logic offer_found_next;
+  logic [QUEUE_DEPTH-1:0] offer_onehot_next;
+  can_header_t offer_header_next;
+  logic [4:0] offer_beats_next;
+  logic offer_found_q;
+  logic [QUEUE_DEPTH-1:0] offer_onehot_q;
+
   hand_state_e state_q;
-  can_header_t chosen_header_q;
+  can_header_t header_q;
   cell_t [FRAME_CELLS-1:0] chosen_cells_q;
   logic [KEY_W-1:0] chosen_key_q;
   logic [4:0] beats_q;
@@ -148,7 +167,6 @@ module kgw_can_egress_queue
   logic status_abort_now;
   logic [4:0] word_index;
   logic [CELL_BITS-1:0] word_cell;
-  logic [4:0] select_beats;
   logic abort_condition;
 
   // Derive keys and eligibility
@@ -162,23 +180,98 @@ module kgw_can_egress_queue
 
   assign eligible = valid_q & due_q & ~retired_q & ~chosen_q;
   assign retired_flags = valid_q & retired_q;
+  assign chosen_flags = valid_q & chosen_q;
 
-  // Find the first eligible entry
+  // Find the first entry that is eligible in the next clock
+  // The offer is registered, so it is chosen a clock ahead from the flags that this clock writes. A
+  // removal or a give-back takes out an entry that is not eligible, so only an insert can change the
+  // order of the eligible entries.
+  assign eligible_ahead = valid_q & (due_q | launch_reached) & ~retired_q & ~chosen_q;
+
   always_comb begin
     select_found = 1'b0;
-    select_index = '0;
+    ahead_index = '0;
     for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
-      if (eligible[i]) begin
+      if (eligible_ahead[i]) begin
         select_found = 1'b1;
-        select_index = INDEX_W'(i);
+        ahead_index = INDEX_W'(i);
+      end
+    end
+  end
+
+  // Move the found and the chosen entry with the queue
+  always_comb begin
+    ahead_onehot = '0;
+    if (select_found) begin
+      ahead_onehot[ahead_index] = 1'b1;
+    end
+    ahead_moved = ahead_onehot;
+    chosen_moved = chosen_flags;
+    if (insert_valid) begin
+      ahead_moved = probe_below_q & ahead_onehot | move_up & {ahead_onehot[QUEUE_DEPTH-2:0], 1'b0};
+      chosen_moved = probe_below_q & chosen_flags | move_up & {chosen_flags[QUEUE_DEPTH-2:0], 1'b0};
+    end else if (remove_go || victim_take) begin
+      ahead_moved = keep & ahead_onehot | ~keep & {1'b0, ahead_onehot[QUEUE_DEPTH-1:1]};
+      chosen_moved = keep & chosen_flags | ~keep & {1'b0, chosen_flags[QUEUE_DEPTH-1:1]};
+    end
+  end
+
+  // Put a due insert ahead of the entries with higher keys
+  assign insert_first = insert_valid && insert_due && !(|(eligible_ahead & probe_below_q));
+  assign keep_found = select_found || (insert_valid && insert_due);
+  assign keep_onehot = insert_first ? insert_here : ahead_moved;
+  assign keep_header = insert_first ? insert_frame.header : frame_q[ahead_index].header;
+
+  // Let an aborted frame compete again
+  // It goes first unless an eligible entry or a due insert comes before it. Its header and length
+  // are still in the offer registers.
+  assign chosen_first = !(|(eligible_ahead & below_chosen))
+                        && !(insert_valid && insert_due && !(|(probe_below_q & chosen_flags)));
+
+  always_comb begin
+    offer_found_next = keep_found;
+    offer_onehot_next = keep_onehot;
+    offer_header_next = keep_header;
+    offer_beats_next = payload_beats(keep_header.dlc, keep_header.fdf);
+    if (status_abort_now && chosen_first) begin
+      offer_found_next = 1'b1;
+      offer_onehot_next = chosen_moved;
+      offer_header_next = header_q;
+      offer_beats_next = beats_q;
+    end
+  end
+
+  // Register the offer of the next idle clock
+  // The header and length stay in place from the clock the frame is chosen until its status is taken.
+  assign idle_next = ((state_q == HAND_IDLE) && !choose_now) || status_done_now || status_abort_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_found_q <= 1'b0;
+    end else begin
+      offer_found_q <= idle_next && offer_found_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (idle_next) begin
+      offer_onehot_q <= offer_onehot_next;
+      header_q <= offer_header_next;
+      beats_q <= offer_beats_next;
+    end
+  end
+
+  always_comb begin
+    select_index = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (offer_onehot_q[i]) begin
+        select_index = select_index | INDEX_W'(i);
       end
     end
   end
 
   // Mark entries ahead of the chosen and the first retired entry
   always_comb begin
-    logic [QUEUE_DEPTH-1:0] chosen_flags;
-    chosen_flags = valid_q & chosen_q;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       below_chosen[i] = !(|(chosen_flags & ((QUEUE_DEPTH)'(2) << i) - 1'b1));
       retired_onehot[i] = retired_flags[i] && (i == 0 || below_retired[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH]);
@@ -355,12 +448,11 @@ module kgw_can_egress_queue
   assign queued = queued_q;
 
   // Handover decisions
-  assign choose_now = (state_q == HAND_IDLE) && operational && enable && select_found;
+  assign choose_now = (state_q == HAND_IDLE) && operational && enable && offer_found_q;
   assign header_taken = tx_valid && tx_ready && tx_first;
   assign status_match = (state_q == HAND_WAIT) && (tx_status_tag == sitting_tag_q);
   assign status_done_now = operational && tx_status_valid && status_match && tx_status_done;
   assign status_abort_now = operational && tx_status_valid && status_match && !tx_status_done;
-  assign select_beats = payload_beats(frame_q[select_index].header.dlc, frame_q[select_index].header.fdf);
 
   // Update flags in place
   // Keep due once set, because the wrap-safe compare turns false again 2^31 ns after the launch.
@@ -372,7 +464,7 @@ module kgw_can_egress_queue
   always_comb begin
     chosen_updated = chosen_q & ~{QUEUE_DEPTH{status_done_now || status_abort_now}};
     if (choose_now) begin
-      chosen_updated[select_index] = 1'b1;
+      chosen_updated = chosen_updated | offer_onehot_q;
     end
   end
 
@@ -497,10 +589,10 @@ module kgw_can_egress_queue
           if (choose_now) begin
             beat_q <= '0;
             reads_issued_q <= '0;
-            reads_needed_q <= (select_beats == 5'd0) ? 2'd0 : 2'(((7'(select_beats) + 7'd2) >> 3) + 7'd1);
+            reads_needed_q <= (beats_q == 5'd0) ? 2'd0 : 2'(((7'(beats_q) + 7'd2) >> 3) + 7'd1);
             arrived_q <= '0;
             if (tx_ready) begin
-              state_q <= (select_beats == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
+              state_q <= (beats_q == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
             end else begin
               state_q <= HAND_OFFER;
             end
@@ -543,10 +635,8 @@ module kgw_can_egress_queue
   // Capture the chosen frame
   always_ff @(posedge clk) begin
     if (choose_now) begin
-      chosen_header_q <= frame_q[select_index].header;
       chosen_cells_q <= frame_q[select_index].cells;
       chosen_key_q <= keys[select_index];
-      beats_q <= select_beats;
     end
     if (read_data_valid) begin
       payload_q[read_data_slot] <= read_data;
@@ -567,15 +657,14 @@ module kgw_can_egress_queue
     tx_first = 1'b0;
     tx_last = 1'b0;
     tx_data = '0;
-    tx_header = chosen_header_q;
+    tx_header = header_q;
     tx_tag = tag_counter_q;
     unique case (state_q)
       HAND_IDLE: begin
         tx_valid = choose_now;
         tx_first = 1'b1;
-        // Gate with the choice, because the fields of an empty entry have no reset
-        tx_last = choose_now && select_beats == 5'd0;
-        tx_header = frame_q[select_index].header;
+        // Gate with the choice, because the length register has no reset
+        tx_last = choose_now && beats_q == 5'd0;
       end
       HAND_OFFER: begin
         tx_valid = 1'b1;
