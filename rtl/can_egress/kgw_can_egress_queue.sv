@@ -124,26 +124,24 @@ module kgw_can_egress_queue
 
   logic insert_due;
 
-  logic [QUEUE_DEPTH-1:0] eligible_ahead;
-  logic [INDEX_W-1:0] ahead_index;
-  logic [QUEUE_DEPTH-1:0] ahead_onehot;
-  logic [QUEUE_DEPTH-1:0] ahead_moved;
+  logic [QUEUE_DEPTH-1:0] waiting;
+  logic [QUEUE_DEPTH-1:0] reached_waiting;
+  logic [QUEUE_DEPTH-1:0] eligible_moved;
+  logic [QUEUE_DEPTH-1:0] reached_moved;
   logic [QUEUE_DEPTH-1:0] chosen_moved;
-  logic insert_first;
-  logic chosen_first;
-  logic keep_found;
-  logic [QUEUE_DEPTH-1:0] keep_onehot;
-  can_header_t keep_header;
+  logic [QUEUE_DEPTH-1:0] eligible_before;
+  logic [QUEUE_DEPTH-1:0] reached_before;
+  logic [QUEUE_DEPTH-1:0] chosen_before;
+  logic [QUEUE_DEPTH-1:0] first_candidate;
+  logic [QUEUE_DEPTH-1:0] first_candidate_abort;
   logic idle_next;
-  logic offer_found_next;
-  logic [QUEUE_DEPTH-1:0] offer_onehot_next;
-  can_header_t offer_header_next;
-  logic [4:0] offer_beats_next;
   logic offer_found_q;
   logic [QUEUE_DEPTH-1:0] offer_onehot_q;
+  can_header_t offer_header;
+  logic [4:0] offer_beats;
 
   hand_state_e state_q;
-  can_header_t header_q;
+  can_header_t chosen_header_q;
   cell_t [FRAME_CELLS-1:0] chosen_cells_q;
   logic [KEY_W-1:0] chosen_key_q;
   logic [4:0] beats_q;
@@ -169,10 +167,33 @@ module kgw_can_egress_queue
   logic [CELL_BITS-1:0] word_cell;
   logic abort_condition;
 
+  // Test the count against a launch in a tree of bit compares
+  // The count comes late and the offer is chosen behind this test, so the borrow into the top bit
+  // is formed in a tree rather than along the width.
+  localparam int unsigned TREE_W = 1 << $clog2(TIME_W);
+
+  function automatic logic launch_passed(input time_t count, input time_t launch);
+    logic [TREE_W-1:0] less;
+    logic [TREE_W-1:0] equal;
+    less = '0;
+    equal = '1;
+    for (int b = 0; b < TIME_W - 1; b++) begin
+      less[b] = !count[b] && launch[b];
+      equal[b] = count[b] == launch[b];
+    end
+    for (int width = TREE_W / 2; width >= 1; width = width / 2) begin
+      for (int p = 0; p < width; p++) begin
+        less[p] = less[2*p+1] || (equal[2*p+1] && less[2*p]);
+        equal[p] = equal[2*p+1] && equal[2*p];
+      end
+    end
+    return !(count[TIME_W-1] ^ launch[TIME_W-1] ^ less[0]);
+  endfunction
+
   // Derive keys and eligibility
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      launch_reached[i] = time_reached(now, frame_q[i].launch);
+      launch_reached[i] = launch_passed(now, frame_q[i].launch);
       near_reached[i] = time_reached(now_near, frame_q[i].launch);
       keys[i] = id_key(frame_q[i].header.id, frame_q[i].header.ide);
     end
@@ -182,92 +203,86 @@ module kgw_can_egress_queue
   assign retired_flags = valid_q & retired_q;
   assign chosen_flags = valid_q & chosen_q;
 
-  // Find the first entry that is eligible in the next clock
-  // The offer is registered, so it is chosen a clock ahead from the flags that this clock writes. A
-  // removal or a give-back takes out an entry that is not eligible, so only an insert can change the
-  // order of the eligible entries.
-  assign eligible_ahead = valid_q & (due_q | launch_reached) & ~retired_q & ~chosen_q;
+  // Find the entries that are eligible in the next clock
+  // The offer is registered, so it is chosen a clock ahead from the flags that this clock writes,
+  // moved with the entries as an insert, a removal or a give-back moves them. The count reaches
+  // the unit late, so the entries that its compare makes due are kept apart from those already due
+  // until the last gate.
+  assign waiting = valid_q & ~retired_q & ~chosen_q;
+  assign reached_waiting = waiting & ~due_q & launch_reached;
 
   always_comb begin
-    select_found = 1'b0;
-    ahead_index = '0;
-    for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
-      if (eligible_ahead[i]) begin
-        select_found = 1'b1;
-        ahead_index = INDEX_W'(i);
-      end
-    end
-  end
-
-  // Move the found and the chosen entry with the queue
-  always_comb begin
-    ahead_onehot = '0;
-    if (select_found) begin
-      ahead_onehot[ahead_index] = 1'b1;
-    end
-    ahead_moved = ahead_onehot;
+    eligible_moved = eligible;
+    reached_moved = reached_waiting;
     chosen_moved = chosen_flags;
     if (insert_valid) begin
-      ahead_moved = probe_below_q & ahead_onehot | move_up & {ahead_onehot[QUEUE_DEPTH-2:0], 1'b0};
+      eligible_moved = probe_below_q & eligible | move_up & {eligible[QUEUE_DEPTH-2:0], 1'b0};
+      reached_moved = probe_below_q & reached_waiting | insert_here & {QUEUE_DEPTH{insert_due}}
+                      | move_up & {reached_waiting[QUEUE_DEPTH-2:0], 1'b0};
       chosen_moved = probe_below_q & chosen_flags | move_up & {chosen_flags[QUEUE_DEPTH-2:0], 1'b0};
     end else if (remove_go || victim_take) begin
-      ahead_moved = keep & ahead_onehot | ~keep & {1'b0, ahead_onehot[QUEUE_DEPTH-1:1]};
+      eligible_moved = keep & eligible | ~keep & {1'b0, eligible[QUEUE_DEPTH-1:1]};
+      reached_moved = keep & reached_waiting | ~keep & {1'b0, reached_waiting[QUEUE_DEPTH-1:1]};
       chosen_moved = keep & chosen_flags | ~keep & {1'b0, chosen_flags[QUEUE_DEPTH-1:1]};
     end
   end
 
-  // Put a due insert ahead of the entries with higher keys
-  assign insert_first = insert_valid && insert_due && !(|(eligible_ahead & probe_below_q));
-  assign keep_found = select_found || (insert_valid && insert_due);
-  assign keep_onehot = insert_first ? insert_here : ahead_moved;
-  assign keep_header = insert_first ? insert_frame.header : frame_q[ahead_index].header;
-
-  // Let an aborted frame compete again
-  // It goes first unless an eligible entry or a due insert comes before it. Its header and length
-  // are still in the offer registers.
-  assign chosen_first = !(|(eligible_ahead & below_chosen))
-                        && !(insert_valid && insert_due && !(|(probe_below_q & chosen_flags)));
-
+  // Find the first of them, and the first if the frame with the controller is aborted
+  // Both are found ahead of the status, which then only picks one.
   always_comb begin
-    offer_found_next = keep_found;
-    offer_onehot_next = keep_onehot;
-    offer_header_next = keep_header;
-    offer_beats_next = payload_beats(keep_header.dlc, keep_header.fdf);
-    if (status_abort_now && chosen_first) begin
-      offer_found_next = 1'b1;
-      offer_onehot_next = chosen_moved;
-      offer_header_next = header_q;
-      offer_beats_next = beats_q;
+    logic [QUEUE_DEPTH-1:0] eligible_span;
+    logic [QUEUE_DEPTH-1:0] reached_span;
+    logic [QUEUE_DEPTH-1:0] chosen_span;
+    eligible_span = eligible_moved;
+    reached_span = reached_moved;
+    chosen_span = chosen_moved;
+    for (int span = 1; span < QUEUE_DEPTH; span = span * 2) begin
+      eligible_span = eligible_span | (eligible_span << span);
+      reached_span = reached_span | (reached_span << span);
+      chosen_span = chosen_span | (chosen_span << span);
+    end
+    eligible_before = eligible_span << 1;
+    reached_before = reached_span << 1;
+    chosen_before = chosen_span << 1;
+    select_found = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      first_candidate[i] = (eligible_moved[i] || reached_moved[i]) && !eligible_before[i] && !reached_before[i];
+      first_candidate_abort[i] = (eligible_moved[i] || reached_moved[i] || chosen_moved[i]) && !eligible_before[i]
+                                 && !reached_before[i] && !chosen_before[i];
+      if (eligible_moved[i] || reached_moved[i]) begin
+        select_found = 1'b1;
+      end
     end
   end
 
-  // Register the offer of the next idle clock
-  // The header and length stay in place from the clock the frame is chosen until its status is taken.
+  // Register the entry offered in the next idle clock
   assign idle_next = ((state_q == HAND_IDLE) && !choose_now) || status_done_now || status_abort_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offer_found_q <= 1'b0;
     end else begin
-      offer_found_q <= idle_next && offer_found_next;
+      offer_found_q <= idle_next && (select_found || status_abort_now);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (idle_next) begin
-      offer_onehot_q <= offer_onehot_next;
-      header_q <= offer_header_next;
-      beats_q <= offer_beats_next;
-    end
+    offer_onehot_q <= status_abort_now ? first_candidate_abort : first_candidate;
   end
 
+  // Read the offered entry's header and length
+  // The entry is registered as one-hot beside the frames, so only this select lies between the
+  // registers and the transmit ports.
   always_comb begin
     select_index = '0;
+    offer_header = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       if (offer_onehot_q[i]) begin
         select_index = select_index | INDEX_W'(i);
       end
+      offer_header = offer_header | ({$bits(can_header_t){offer_onehot_q[i]}} & frame_q[i].header);
     end
+    offer_beats = payload_beats(offer_header.dlc, offer_header.fdf);
   end
 
   // Mark entries ahead of the chosen and the first retired entry
@@ -456,7 +471,7 @@ module kgw_can_egress_queue
 
   // Update flags in place
   // Keep due once set, because the wrap-safe compare turns false again 2^31 ns after the launch.
-  assign insert_due = time_reached(now, insert_frame.launch);
+  assign insert_due = launch_passed(now, insert_frame.launch);
   assign insert_near = time_reached(now_near, insert_frame.launch);
   assign due_updated = valid_q & (due_q | launch_reached);
   assign near_updated = valid_q & (near_q | near_reached);
@@ -589,10 +604,10 @@ module kgw_can_egress_queue
           if (choose_now) begin
             beat_q <= '0;
             reads_issued_q <= '0;
-            reads_needed_q <= (beats_q == 5'd0) ? 2'd0 : 2'(((7'(beats_q) + 7'd2) >> 3) + 7'd1);
+            reads_needed_q <= (offer_beats == 5'd0) ? 2'd0 : 2'(((7'(offer_beats) + 7'd2) >> 3) + 7'd1);
             arrived_q <= '0;
             if (tx_ready) begin
-              state_q <= (beats_q == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
+              state_q <= (offer_beats == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
             end else begin
               state_q <= HAND_OFFER;
             end
@@ -635,8 +650,10 @@ module kgw_can_egress_queue
   // Capture the chosen frame
   always_ff @(posedge clk) begin
     if (choose_now) begin
+      chosen_header_q <= offer_header;
       chosen_cells_q <= frame_q[select_index].cells;
       chosen_key_q <= keys[select_index];
+      beats_q <= offer_beats;
     end
     if (read_data_valid) begin
       payload_q[read_data_slot] <= read_data;
@@ -657,14 +674,15 @@ module kgw_can_egress_queue
     tx_first = 1'b0;
     tx_last = 1'b0;
     tx_data = '0;
-    tx_header = header_q;
+    tx_header = chosen_header_q;
     tx_tag = tag_counter_q;
     unique case (state_q)
       HAND_IDLE: begin
         tx_valid = choose_now;
         tx_first = 1'b1;
-        // Gate with the choice, because the length register has no reset
-        tx_last = choose_now && beats_q == 5'd0;
+        // Gate with the choice, because the fields of an empty entry have no reset
+        tx_last = choose_now && offer_beats == 5'd0;
+        tx_header = offer_header;
       end
       HAND_OFFER: begin
         tx_valid = 1'b1;
