@@ -52,6 +52,11 @@ module kgw_can_ingress_dispatch
   logic [CAN_CH_W-1:0] grant_index;
   intake_frame_t granted_frame;
   logic [63:0] granted_key;
+  // Only the slot bits of each hash are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] granted_crc32;
+  logic [31:0] granted_crc32c;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   time_t floor_inputs[FLOOR_INPUTS];
   time_t floor_pairs[4];
@@ -107,58 +112,18 @@ module kgw_can_ingress_dispatch
   // Take the granted frame, keeping the index inside the array
   assign granted_frame = (grant_index < CAN_CH_W'(NUM_CAN)) ? frame_data[grant_index] : '0;
 
-  // CRC of a key, shifted in from bit 63 down from all ones, as the shared hash forms it
-  function automatic logic [31:0] crc_of(input logic [63:0] value, input logic [31:0] poly);
-    logic [31:0] state;
-    state = '1;
-    for (int bit_index = 63; bit_index >= 0; bit_index--) begin
-      state = {state[30:0], 1'b0} ^ ((state[31] ^ value[bit_index]) ? poly : '0);
-    end
-    return state;
-  endfunction
-
-  // Key bits that each CRC bit depends on
-  function automatic logic [31:0][63:0] crc_masks(input logic [31:0] poly);
-    logic [31:0][63:0] masks;
-    logic [31:0] column;
-    for (int key_bit = 0; key_bit < 64; key_bit++) begin
-      column = crc_of(64'd1 << key_bit, poly) ^ crc_of('0, poly);
-      for (int crc_bit = 0; crc_bit < 32; crc_bit++) begin
-        masks[crc_bit][key_bit] = column[crc_bit];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam logic [31:0] CRC32_POLY = 32'h04C1_1DB7;
-  localparam logic [31:0] CRC32C_POLY = 32'h1EDC_6F41;
-  localparam logic [31:0][63:0] CRC32_MASKS = crc_masks(CRC32_POLY);
-  localparam logic [31:0][63:0] CRC32C_MASKS = crc_masks(CRC32C_POLY);
-  localparam logic [31:0] CRC32_ZERO = crc_of('0, CRC32_POLY);
-  localparam logic [31:0] CRC32C_ZERO = crc_of('0, CRC32C_POLY);
-
-  // Slot bits of a CRC, each the parity of its key bits
-  // Written as one parity per bit, the hash is a shallow XOR tree rather than the chain of
-  // 64 shift steps that synthesis keeps from the loop form.
-  function automatic logic [SLOT_W-1:0] slot_of(input logic [63:0] value, input int lsb,
-                                                input logic [31:0][63:0] masks,
-                                                input logic [31:0] zero);
-    logic [SLOT_W-1:0] slot;
-    for (int crc_bit = 0; crc_bit < SLOT_W; crc_bit++) begin
-      slot[crc_bit] = zero[lsb+crc_bit] ^ (^(value & masks[lsb+crc_bit]));
-    end
-    return slot;
-  endfunction
-
   // Hash the granted frame's key, so that the rule RAM addresses start from a register
   assign granted_key = {31'd0, rule_key(grant_index, granted_frame.header.ide, granted_frame.header.id)};
 
+  assign granted_crc32 = hash_crc32(granted_key);
+  assign granted_crc32c = hash_crc32c(granted_key);
+
   always_ff @(posedge clk) begin
     if (frame_go) begin
-      issue_slot[0] <= slot_of(granted_key, 0, CRC32_MASKS, CRC32_ZERO);
-      issue_slot[1] <= slot_of(granted_key, 12, CRC32_MASKS, CRC32_ZERO);
-      issue_slot[2] <= slot_of(granted_key, 0, CRC32C_MASKS, CRC32C_ZERO);
-      issue_slot[3] <= slot_of(granted_key, 12, CRC32C_MASKS, CRC32C_ZERO);
+      issue_slot[0] <= granted_crc32[SLOT_W-1:0];
+      issue_slot[1] <= granted_crc32[12+:SLOT_W];
+      issue_slot[2] <= granted_crc32c[SLOT_W-1:0];
+      issue_slot[3] <= granted_crc32c[12+:SLOT_W];
     end
   end
 

@@ -42,6 +42,11 @@ module kgw_eth_ingress_lookup
   logic grant_context;
   logic last_context;
   logic [KEY_W-1:0] key;
+  // Only the slot bits of each hash are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CONTEXTS-1:0][31:0] context_crc32;
+  logic [NUM_CONTEXTS-1:0][31:0] context_crc32c;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_CONTEXTS-1:0][NUM_WAYS-1:0][WAY_SLOT_W-1:0] context_slot_q;
   logic [NUM_WAYS-1:0][WAY_SLOT_W-1:0] way_slot;
 
@@ -99,59 +104,23 @@ module kgw_eth_ingress_lookup
 
   assign key = request_key[grant_context][KEY_W-1:0];
 
-  // CRC of a key, shifted in from bit 63 down from all ones, as the shared hash forms it
-  function automatic logic [31:0] crc_of(input logic [63:0] value, input logic [31:0] poly);
-    logic [31:0] state;
-    state = '1;
-    for (int bit_index = 63; bit_index >= 0; bit_index--) begin
-      state = {state[30:0], 1'b0} ^ ((state[31] ^ value[bit_index]) ? poly : '0);
-    end
-    return state;
-  endfunction
-
-  // Key bits that each CRC bit depends on
-  function automatic logic [31:0][63:0] crc_masks(input logic [31:0] poly);
-    logic [31:0][63:0] masks;
-    logic [31:0] column;
-    for (int key_bit = 0; key_bit < 64; key_bit++) begin
-      column = crc_of(64'd1 << key_bit, poly) ^ crc_of('0, poly);
-      for (int crc_bit = 0; crc_bit < 32; crc_bit++) begin
-        masks[crc_bit][key_bit] = column[crc_bit];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam logic [31:0] CRC32_POLY = 32'h04C1_1DB7;
-  localparam logic [31:0] CRC32C_POLY = 32'h1EDC_6F41;
-  localparam logic [31:0][63:0] CRC32_MASKS = crc_masks(CRC32_POLY);
-  localparam logic [31:0][63:0] CRC32C_MASKS = crc_masks(CRC32C_POLY);
-  localparam logic [31:0] CRC32_ZERO = crc_of('0, CRC32_POLY);
-  localparam logic [31:0] CRC32C_ZERO = crc_of('0, CRC32C_POLY);
-
-  // Slot bits of a CRC, each the parity of its key bits
-  // Written as one parity per bit, the hash is a shallow XOR tree rather than the chain of
-  // 64 shift steps that synthesis kept from the loop form.
-  function automatic logic [WAY_SLOT_W-1:0] slot_of(input logic [63:0] value, input int lsb,
-                                                    input logic [31:0][63:0] masks,
-                                                    input logic [31:0] zero);
-    logic [WAY_SLOT_W-1:0] slot;
-    for (int crc_bit = 0; crc_bit < WAY_SLOT_W; crc_bit++) begin
-      slot[crc_bit] = zero[lsb+crc_bit] ^ (^(value & masks[lsb+crc_bit]));
-    end
-    return slot;
-  endfunction
-
   // Hash both contexts' keys and pick the slots after the grant, so that the grant does not
   // wait in front of the hash on its way to the RAM addresses
   // The slots are registered, and a context offers its key no earlier than one clock after
   // loading it.
+  always_comb begin
+    for (int index = 0; index < NUM_CONTEXTS; index++) begin
+      context_crc32[index] = hash_crc32(request_key[index]);
+      context_crc32c[index] = hash_crc32c(request_key[index]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int index = 0; index < NUM_CONTEXTS; index++) begin
-      context_slot_q[index][0] <= slot_of(request_key[index], 0, CRC32_MASKS, CRC32_ZERO);
-      context_slot_q[index][1] <= slot_of(request_key[index], 12, CRC32_MASKS, CRC32_ZERO);
-      context_slot_q[index][2] <= slot_of(request_key[index], 0, CRC32C_MASKS, CRC32C_ZERO);
-      context_slot_q[index][3] <= slot_of(request_key[index], 12, CRC32C_MASKS, CRC32C_ZERO);
+      context_slot_q[index][0] <= context_crc32[index][WAY_SLOT_W-1:0];
+      context_slot_q[index][1] <= context_crc32[index][12+:WAY_SLOT_W];
+      context_slot_q[index][2] <= context_crc32c[index][WAY_SLOT_W-1:0];
+      context_slot_q[index][3] <= context_crc32c[index][12+:WAY_SLOT_W];
     end
   end
 

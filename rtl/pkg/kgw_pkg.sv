@@ -341,6 +341,59 @@ package kgw_pkg;
     FRER_ROGUE   = 2'd2
   } frer_verdict_e;
 
+  // Lookup key hashes
+  localparam logic [31:0] HASH_CRC32_POLY = 32'h04C1_1DB7;
+  localparam logic [31:0] HASH_CRC32C_POLY = 32'h1EDC_6F41;
+
+  // Shift a key in from bit 63 down, starting from all ones
+  function automatic logic [31:0] hash_shift(input logic [63:0] key, input logic [31:0] poly);
+    logic [31:0] state;
+    state = '1;
+    for (int bit_index = 63; bit_index >= 0; bit_index--) begin
+      state = {state[30:0], 1'b0} ^ ((state[31] ^ key[bit_index]) ? poly : '0);
+    end
+    return state;
+  endfunction
+
+  // Key bits that each CRC bit depends on
+  function automatic logic [31:0][63:0] hash_masks(input logic [31:0] poly);
+    logic [31:0][63:0] masks;
+    logic [31:0] column;
+    for (int key_bit = 0; key_bit < 64; key_bit++) begin
+      column = hash_shift(64'd1 << key_bit, poly) ^ hash_shift('0, poly);
+      for (int crc_bit = 0; crc_bit < 32; crc_bit++) begin
+        masks[crc_bit][key_bit] = column[crc_bit];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [31:0][63:0] HASH_CRC32_MASKS = hash_masks(HASH_CRC32_POLY);
+  localparam logic [31:0][63:0] HASH_CRC32C_MASKS = hash_masks(HASH_CRC32C_POLY);
+  localparam logic [31:0] HASH_CRC32_ZERO = hash_shift('0, HASH_CRC32_POLY);
+  localparam logic [31:0] HASH_CRC32C_ZERO = hash_shift('0, HASH_CRC32C_POLY);
+
+  // Form each CRC bit as the parity of its key bits
+  // Written as one parity per bit, the hash is a shallow XOR tree rather than the chain of
+  // 64 shift steps that synthesis keeps from the loop form.
+  function automatic logic [31:0] hash_parity(input logic [63:0] key,
+                                              input logic [31:0][63:0] masks,
+                                              input logic [31:0] zero);
+    logic [31:0] crc;
+    for (int crc_bit = 0; crc_bit < 32; crc_bit++) begin
+      crc[crc_bit] = zero[crc_bit] ^ (^(key & masks[crc_bit]));
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [31:0] hash_crc32(input logic [63:0] key);
+    return hash_parity(key, HASH_CRC32_MASKS, HASH_CRC32_ZERO);
+  endfunction
+
+  function automatic logic [31:0] hash_crc32c(input logic [63:0] key);
+    return hash_parity(key, HASH_CRC32C_MASKS, HASH_CRC32C_ZERO);
+  endfunction
+
   // Wrap-safe test that now is at or after target
   function automatic logic time_reached(input time_t now, input time_t target);
     time_t difference;
