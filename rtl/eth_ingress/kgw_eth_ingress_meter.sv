@@ -83,17 +83,16 @@ module kgw_eth_ingress_meter
 
   meter_state_t ram_state;
   meter_state_t selected;
+  logic retired_hit;
+  logic result_hit;
   meter_state_t state2;
   meter_state_t state3;
   meter_state_t state4;
   meter_state_t result_state;
   meter_state_t retired_state;
-  logic retired_valid;
-  logic [7:0] retired_index;
   time_t stamp2;
   time_t stamp3;
   time_t stamp4;
-  time_t elapsed2;
   time_t since2;
   time_t last2;
   time_t now2;
@@ -196,13 +195,26 @@ module kgw_eth_ingress_meter
     .wr_data(sweep_valid ? '0 : result_state)
   );
 
+  // Compare the admitted index with the stages it will meet a clock ahead
+  // The forwarding select then starts from a register, because it fans out to the whole state in
+  // front of the elapsed-time subtract.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_hit <= 1'b0;
+      retired_hit <= 1'b0;
+    end else begin
+      result_hit <= stage3.valid && stage3.op != METER_OP_READ && stage3.index == admit.index;
+      retired_hit <= stage4.valid && stage4.op != METER_OP_READ && stage4.index == admit.index;
+    end
+  end
+
   // Pick the newest state of the meter
   always_comb begin
     selected = ram_state;
-    if (retired_valid && retired_index == stage1.index) begin
+    if (retired_hit) begin
       selected = retired_state;
     end
-    if (stage4.valid && stage4.op != METER_OP_READ && stage4.index == stage1.index) begin
+    if (result_hit) begin
       selected = result_state;
     end
   end
@@ -213,13 +225,11 @@ module kgw_eth_ingress_meter
       stage2.valid <= 1'b0;
       stage3.valid <= 1'b0;
       stage4.valid <= 1'b0;
-      retired_valid <= 1'b0;
     end else begin
       stage1.valid <= admit.valid;
       stage2.valid <= stage1.valid;
       stage3.valid <= stage2.valid;
       stage4.valid <= stage3.valid;
-      retired_valid <= stage4.valid && stage4.op != METER_OP_READ;
     end
   end
 
@@ -235,13 +245,13 @@ module kgw_eth_ingress_meter
         {stage2.op, stage2.index, stage2.context_index, stage2.cost, stage2.written};
     {stage4.op, stage4.index, stage4.context_index, stage4.cost, stage4.written} <=
         {stage3.op, stage3.index, stage3.context_index, stage3.cost, stage3.written};
-    retired_index <= stage4.index;
     retired_state <= result_state;
   end
 
   // Measure the elapsed time, taking a negative one as zero
-  // The difference is registered whole and its sign picks the stamp and the elapsed time in the
-  // next stage, so that the sign does not drive the wide selects behind the carry chain.
+  // The difference is registered whole. Its sign picks the stamp and clears the partial products
+  // as they are registered, so that it drives no select behind the carry chain or in front of the
+  // multipliers.
   always_ff @(posedge clk) begin
     state2 <= selected;
     since2 <= now - selected.last;
@@ -250,7 +260,6 @@ module kgw_eth_ingress_meter
   end
 
   assign stamp2 = !since2[TIME_W-1] ? now2 : last2;
-  assign elapsed2 = !since2[TIME_W-1] ? since2 : '0;
 
   // Split the state by bucket
   assign rate2[COMMITTED] = state2.rates.cir;
@@ -286,8 +295,9 @@ module kgw_eth_ingress_meter
       for (int elapsed_part = 0; elapsed_part < NUM_ELAPSED_PARTS; elapsed_part++) begin
         for (int rate_part = 0; rate_part < NUM_RATE_PARTS; rate_part++) begin
           parts3[bucket][elapsed_part][rate_part]
-              <= PART_W'(elapsed2[elapsed_part*ELAPSED_PART_W+:ELAPSED_PART_W])
-                 * PART_W'(rate2[bucket][rate_part*RATE_PART_W+:RATE_PART_W]);
+              <= since2[TIME_W-1] ? '0
+                 : PART_W'(since2[elapsed_part*ELAPSED_PART_W+:ELAPSED_PART_W])
+                   * PART_W'(rate2[bucket][rate_part*RATE_PART_W+:RATE_PART_W]);
         end
       end
       cap3[bucket] <= scale_bytes_whole(burst2[bucket]);

@@ -382,11 +382,21 @@ module kgw_eth_ingress_rx
     end
   end
 
+  // Write the assembly into the free entry at the push pointer in every clock
+  // The entry is read only after its push, so the write needs no push enable, and the beat's
+  // valid stays off the enables of the cell flops. A handle is read only once answered.
+  always_ff @(posedge clk) begin
+    if (!stage_full) begin
+      stage_data[push_ptr[STAGE_W-1:0]] <= assembly_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (push_cell) begin
-      stage_data[push_ptr[STAGE_W-1:0]] <= assembly_next;
-      stage[push_ptr[STAGE_W-1:0]] <= '{tag: current_tag, skipped: 1'b0, answered: 1'b0,
-                                        ok: 1'b0, handle: '0};
+      stage[push_ptr[STAGE_W-1:0]].tag <= current_tag;
+      stage[push_ptr[STAGE_W-1:0]].skipped <= 1'b0;
+      stage[push_ptr[STAGE_W-1:0]].answered <= 1'b0;
+      stage[push_ptr[STAGE_W-1:0]].ok <= 1'b0;
     end
     if (skip_entry) begin
       stage[alloc_ptr[STAGE_W-1:0]].skipped <= 1'b1;
