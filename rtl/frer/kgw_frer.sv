@@ -64,6 +64,7 @@ module kgw_frer
   logic grant_walk;
   logic grant_context;
   logic admit;
+  logic read_enable;
   frer_request_t incoming;
 
   logic read_valid;
@@ -234,8 +235,12 @@ module kgw_frer
   end
 
   // Read stage
+  // The request and the RAM word are taken whenever a request is waiting, and used only behind
+  // read_valid, so the grant does not load their enables.
+  assign read_enable = running && (tables.req_valid || csr.req_valid || walk_due || context_valid != '0);
+
   always_ff @(posedge clk) begin
-    if (admit) begin
+    if (read_enable) begin
       read_request <= incoming;
     end
   end
@@ -353,7 +358,7 @@ module kgw_frer
     .WIDTH($bits(frer_state_t))
   ) u_state (
     .clk(clk),
-    .rd_en(admit),
+    .rd_en(read_enable),
     .rd_addr(incoming.stream),
     .rd_data(ram_rd_data),
     .wr_en(ram_wr_en),
