@@ -1067,6 +1067,9 @@ module tb;
   `include "tests/latency_commit.sv"
   `include "tests/irq_sources.sv"
   `include "tests/gate_paths.sv"
+  `include "tests/isolation_intake.sv"
+  `include "tests/isolation_commit_wait.sv"
+  `include "tests/time_step_pair.sv"
 
   // Faults that the models count as they run, whichever test checks the rest
   function automatic int model_faults();
@@ -1244,6 +1247,9 @@ module tb;
   `KGW_TEST(latency_commit)
   `KGW_TEST(irq_sources)
   `KGW_TEST(gate_paths)
+  `KGW_TEST(isolation_intake)
+  `KGW_TEST(isolation_commit_wait)
+  `KGW_TEST(time_step_pair)
 
 `undef KGW_TEST
 
