@@ -98,6 +98,7 @@ module kgw_can_egress_queue
   logic [QUEUE_DEPTH-1:0] below_other;
   logic [QUEUE_DEPTH-1:0] below_done;
   logic [QUEUE_DEPTH-1:0] below_other_done;
+  logic [QUEUE_DEPTH-1:0] chosen_flags;
   logic select_found;
   logic [INDEX_W-1:0] select_index;
   logic [QUEUE_DEPTH-1:0] retired_onehot;
@@ -122,6 +123,22 @@ module kgw_can_egress_queue
   logic insert_near;
 
   logic insert_due;
+
+  logic [QUEUE_DEPTH-1:0] waiting;
+  logic [QUEUE_DEPTH-1:0] reached_waiting;
+  logic [QUEUE_DEPTH-1:0] eligible_moved;
+  logic [QUEUE_DEPTH-1:0] reached_moved;
+  logic [QUEUE_DEPTH-1:0] chosen_moved;
+  logic [QUEUE_DEPTH-1:0] eligible_before;
+  logic [QUEUE_DEPTH-1:0] reached_before;
+  logic [QUEUE_DEPTH-1:0] chosen_before;
+  logic [QUEUE_DEPTH-1:0] first_candidate;
+  logic [QUEUE_DEPTH-1:0] first_candidate_abort;
+  logic idle_next;
+  logic offer_found_q;
+  logic [QUEUE_DEPTH-1:0] offer_onehot_q;
+  can_header_t offer_header;
+  logic [4:0] offer_beats;
 
   hand_state_e state_q;
   can_header_t chosen_header_q;
@@ -148,13 +165,35 @@ module kgw_can_egress_queue
   logic status_abort_now;
   logic [4:0] word_index;
   logic [CELL_BITS-1:0] word_cell;
-  logic [4:0] select_beats;
   logic abort_condition;
+
+  // Test the count against a launch in a tree of bit compares
+  // The count comes late and the offer is chosen behind this test, so the borrow into the top bit
+  // is formed in a tree rather than along the width.
+  localparam int unsigned TREE_W = 1 << $clog2(TIME_W);
+
+  function automatic logic launch_passed(input time_t count, input time_t launch);
+    logic [TREE_W-1:0] less;
+    logic [TREE_W-1:0] equal;
+    less = '0;
+    equal = '1;
+    for (int b = 0; b < TIME_W - 1; b++) begin
+      less[b] = !count[b] && launch[b];
+      equal[b] = count[b] == launch[b];
+    end
+    for (int width = TREE_W / 2; width >= 1; width = width / 2) begin
+      for (int p = 0; p < width; p++) begin
+        less[p] = less[2*p+1] || (equal[2*p+1] && less[2*p]);
+        equal[p] = equal[2*p+1] && equal[2*p];
+      end
+    end
+    return !(count[TIME_W-1] ^ launch[TIME_W-1] ^ less[0]);
+  endfunction
 
   // Derive keys and eligibility
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      launch_reached[i] = time_reached(now, frame_q[i].launch);
+      launch_reached[i] = launch_passed(now, frame_q[i].launch);
       near_reached[i] = time_reached(now_near, frame_q[i].launch);
       keys[i] = id_key(frame_q[i].header.id, frame_q[i].header.ide);
     end
@@ -162,23 +201,92 @@ module kgw_can_egress_queue
 
   assign eligible = valid_q & due_q & ~retired_q & ~chosen_q;
   assign retired_flags = valid_q & retired_q;
+  assign chosen_flags = valid_q & chosen_q;
 
-  // Find the first eligible entry
+  // Find the entries that are eligible in the next clock
+  // The offer is registered, so it is chosen a clock ahead from the flags that this clock writes,
+  // moved with the entries as an insert, a removal or a give-back moves them. The count reaches
+  // the unit late, so the entries that its compare makes due are kept apart from those already due
+  // until the last gate.
+  assign waiting = valid_q & ~retired_q & ~chosen_q;
+  assign reached_waiting = waiting & ~due_q & launch_reached;
+
   always_comb begin
+    eligible_moved = eligible;
+    reached_moved = reached_waiting;
+    chosen_moved = chosen_flags;
+    if (insert_valid) begin
+      eligible_moved = probe_below_q & eligible | move_up & {eligible[QUEUE_DEPTH-2:0], 1'b0};
+      reached_moved = probe_below_q & reached_waiting | insert_here & {QUEUE_DEPTH{insert_due}}
+                      | move_up & {reached_waiting[QUEUE_DEPTH-2:0], 1'b0};
+      chosen_moved = probe_below_q & chosen_flags | move_up & {chosen_flags[QUEUE_DEPTH-2:0], 1'b0};
+    end else if (remove_go || victim_take) begin
+      eligible_moved = keep & eligible | ~keep & {1'b0, eligible[QUEUE_DEPTH-1:1]};
+      reached_moved = keep & reached_waiting | ~keep & {1'b0, reached_waiting[QUEUE_DEPTH-1:1]};
+      chosen_moved = keep & chosen_flags | ~keep & {1'b0, chosen_flags[QUEUE_DEPTH-1:1]};
+    end
+  end
+
+  // Find the first of them, and the first if the frame with the controller is aborted
+  // Both are found ahead of the status, which then only picks one.
+  always_comb begin
+    logic [QUEUE_DEPTH-1:0] eligible_span;
+    logic [QUEUE_DEPTH-1:0] reached_span;
+    logic [QUEUE_DEPTH-1:0] chosen_span;
+    eligible_span = eligible_moved;
+    reached_span = reached_moved;
+    chosen_span = chosen_moved;
+    for (int span = 1; span < QUEUE_DEPTH; span = span * 2) begin
+      eligible_span = eligible_span | (eligible_span << span);
+      reached_span = reached_span | (reached_span << span);
+      chosen_span = chosen_span | (chosen_span << span);
+    end
+    eligible_before = eligible_span << 1;
+    reached_before = reached_span << 1;
+    chosen_before = chosen_span << 1;
     select_found = 1'b0;
-    select_index = '0;
-    for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
-      if (eligible[i]) begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      first_candidate[i] = (eligible_moved[i] || reached_moved[i]) && !eligible_before[i] && !reached_before[i];
+      first_candidate_abort[i] = (eligible_moved[i] || reached_moved[i] || chosen_moved[i]) && !eligible_before[i]
+                                 && !reached_before[i] && !chosen_before[i];
+      if (eligible_moved[i] || reached_moved[i]) begin
         select_found = 1'b1;
-        select_index = INDEX_W'(i);
       end
     end
   end
 
+  // Register the entry offered in the next idle clock
+  assign idle_next = ((state_q == HAND_IDLE) && !choose_now) || status_done_now || status_abort_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_found_q <= 1'b0;
+    end else begin
+      offer_found_q <= idle_next && (select_found || status_abort_now);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offer_onehot_q <= status_abort_now ? first_candidate_abort : first_candidate;
+  end
+
+  // Read the offered entry's header and length
+  // The entry is registered as one-hot beside the frames, so only this select lies between the
+  // registers and the transmit ports.
+  always_comb begin
+    select_index = '0;
+    offer_header = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (offer_onehot_q[i]) begin
+        select_index = select_index | INDEX_W'(i);
+      end
+      offer_header = offer_header | ({$bits(can_header_t){offer_onehot_q[i]}} & frame_q[i].header);
+    end
+    offer_beats = payload_beats(offer_header.dlc, offer_header.fdf);
+  end
+
   // Mark entries ahead of the chosen and the first retired entry
   always_comb begin
-    logic [QUEUE_DEPTH-1:0] chosen_flags;
-    chosen_flags = valid_q & chosen_q;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       below_chosen[i] = !(|(chosen_flags & ((QUEUE_DEPTH)'(2) << i) - 1'b1));
       retired_onehot[i] = retired_flags[i] && (i == 0 || below_retired[(i + QUEUE_DEPTH - 1) % QUEUE_DEPTH]);
@@ -355,16 +463,15 @@ module kgw_can_egress_queue
   assign queued = queued_q;
 
   // Handover decisions
-  assign choose_now = (state_q == HAND_IDLE) && operational && enable && select_found;
+  assign choose_now = (state_q == HAND_IDLE) && operational && enable && offer_found_q;
   assign header_taken = tx_valid && tx_ready && tx_first;
   assign status_match = (state_q == HAND_WAIT) && (tx_status_tag == sitting_tag_q);
   assign status_done_now = operational && tx_status_valid && status_match && tx_status_done;
   assign status_abort_now = operational && tx_status_valid && status_match && !tx_status_done;
-  assign select_beats = payload_beats(frame_q[select_index].header.dlc, frame_q[select_index].header.fdf);
 
   // Update flags in place
   // Keep due once set, because the wrap-safe compare turns false again 2^31 ns after the launch.
-  assign insert_due = time_reached(now, insert_frame.launch);
+  assign insert_due = launch_passed(now, insert_frame.launch);
   assign insert_near = time_reached(now_near, insert_frame.launch);
   assign due_updated = valid_q & (due_q | launch_reached);
   assign near_updated = valid_q & (near_q | near_reached);
@@ -372,7 +479,7 @@ module kgw_can_egress_queue
   always_comb begin
     chosen_updated = chosen_q & ~{QUEUE_DEPTH{status_done_now || status_abort_now}};
     if (choose_now) begin
-      chosen_updated[select_index] = 1'b1;
+      chosen_updated = chosen_updated | offer_onehot_q;
     end
   end
 
@@ -497,10 +604,10 @@ module kgw_can_egress_queue
           if (choose_now) begin
             beat_q <= '0;
             reads_issued_q <= '0;
-            reads_needed_q <= (select_beats == 5'd0) ? 2'd0 : 2'(((7'(select_beats) + 7'd2) >> 3) + 7'd1);
+            reads_needed_q <= (offer_beats == 5'd0) ? 2'd0 : 2'(((7'(offer_beats) + 7'd2) >> 3) + 7'd1);
             arrived_q <= '0;
             if (tx_ready) begin
-              state_q <= (select_beats == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
+              state_q <= (offer_beats == 5'd0) ? HAND_WAIT : HAND_PAYLOAD;
             end else begin
               state_q <= HAND_OFFER;
             end
@@ -543,10 +650,10 @@ module kgw_can_egress_queue
   // Capture the chosen frame
   always_ff @(posedge clk) begin
     if (choose_now) begin
-      chosen_header_q <= frame_q[select_index].header;
+      chosen_header_q <= offer_header;
       chosen_cells_q <= frame_q[select_index].cells;
       chosen_key_q <= keys[select_index];
-      beats_q <= select_beats;
+      beats_q <= offer_beats;
     end
     if (read_data_valid) begin
       payload_q[read_data_slot] <= read_data;
@@ -574,8 +681,8 @@ module kgw_can_egress_queue
         tx_valid = choose_now;
         tx_first = 1'b1;
         // Gate with the choice, because the fields of an empty entry have no reset
-        tx_last = choose_now && select_beats == 5'd0;
-        tx_header = frame_q[select_index].header;
+        tx_last = choose_now && offer_beats == 5'd0;
+        tx_header = offer_header;
       end
       HAND_OFFER: begin
         tx_valid = 1'b1;
