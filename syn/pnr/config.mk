@@ -33,8 +33,10 @@ export POST_MACRO_PLACE_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_tracks.tcl)
 # macros stand in columns with a channel on every pin edge, and M5 keeps
 # 1 um off each pin edge, so that every pin leaves on M4.
 # CAN egress joined them when its backlog RAMs made 72 macros, whose placement
-# by the macro placer left router violations on M4 and M5.
-MACRO_COLUMN_UNITS = stats can_ingress packer buf_mgr egress_sched can_egress
+# by the macro placer left router violations on M4 and M5, and Ethernet
+# ingress when the macro placer's arrangement of its meter RAMs left 6
+# spacing violations on M4 at a macro's pin edge.
+MACRO_COLUMN_UNITS = stats can_ingress packer buf_mgr egress_sched can_egress eth_ingress
 ifneq ($(filter $(PNR_UNIT),$(MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)/macro_place.tcl)
 export MACRO_PIN_CLEARANCE = 1.0
