@@ -433,7 +433,8 @@ module tb;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("seed=%d", seed));
-    if (!$value$plusargs("outdir=%s", outdir)) outdir = {"build/sim/top/out/", test_name};
+    // Give each seed its own folder, because the seeds of one test run side by side
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = $sformatf("build/sim/top/out/%s_%0d", test_name, seed);
   end
 
   // CAN frame from the bus model in the model's terms
