@@ -15,7 +15,7 @@ task automatic test_gate_swap();
   longint swap_base;
   longint adjusted;
   $display("gate_swap: hold and release schedule, then a swap whose new list closes class 7 at its base time");
-  $display("gate_swap: no preemptable traffic is applied, because the block has no host port yet");
+  $display("gate_swap: class 7 containers only, with no preemptable host frames");
   bring_up();
   watchdog_clocks = 3_000_000;
 

@@ -47,7 +47,7 @@ task automatic test_reset_traffic();
   can_frame first_frame;
   int used[$] = '{30, 31};
   $display("reset_traffic: reset while CAN frames, containers and APB accesses are in flight");
-  $display("reset_traffic: the Ethernet receive and host ports have no unit behind them yet and are only watched");
+  $display("reset_traffic: no traffic on the Ethernet receive and host ports, which are only checked idle through reset and the sweep");
   bring_up();
   watchdog_clocks = 3_000_000;
   configure_reset_traffic(base);
