@@ -36,7 +36,8 @@ test (Top-level test plan, Checks that fail a test).
        rule and compares every container byte for byte with the packer
        model. ``top/packing`` runs the same load without host traffic.
      - First container word after its gate opens
-     -
+     - The bus loads are printed, not checked, and the host traffic is
+       kept at up to 24 frame copies in flight without a check of its rate.
    * - 2, isolation
      - ``top/isolation`` checks that the five conforming streams drop nothing
        and miss no slot, and it bounds their latency. ``top/latency_bound`` and
@@ -44,7 +45,8 @@ test (Top-level test plan, Checks that fail a test).
      - Conforming streams while channel 3 babbles, and CAN-to-container
        latency
      - The intake allowance is not stressed by commit pauses, buffer stalls
-       or held tail flits (README, Known issues).
+       or held tail flits (README, Known issues). The babbling channel's load
+       is printed, not checked.
    * - 3, redundant delivery
      - ``frer/acceptance`` seeds 1 and 2 send 20,000 numbers on each of four
        streams with 2 % loss and 1 % duplication per link. They fail on a
@@ -300,7 +302,7 @@ The Result column holds the figures of the last whole run of the test command
      - 30 one-line faults drawn with ``shuf``, half in control logic, each
        killed by its test or proved equivalent by eqy or mcy, at most two
        waived
-     - 34 rows of ``dv/mutants/mutants.tsv`` (16 control, 18 data) over 11
+     - 34 rows of ``dv/mutants/mutants.tsv`` (16 control, 18 data) in 10
        units, each run against its test on a copy of the RTL
      - 32 killed, 1 proved equivalent, 1 waived. Rerun alone after the build
        disk filled
@@ -424,7 +426,8 @@ repository as it stands.
        ``top/malformed`` and ``tb_models/cases_readback`` read. The
        testbench builds all other ingress traffic.
    * - Drawn faults across the units
-     - Ethernet ingress and the unpacker have no drawn faults. Row 22 is
+     - Ethernet ingress and the unpacker have no drawn faults, and the cell
+       fabric, which ``dv/mutants/units.txt`` lists, has no row. Row 22 is
        proved by SymbiYosys, not eqy or mcy, and row 27 is killed only at
        some seeds (Drawn RTL faults).
    * - Protocol models
@@ -434,6 +437,10 @@ repository as it stands.
      - The unit testbench models written by the RTL's author are not named.
    * - Design review case 31
      - No test measures the bound.
+   * - Loads of use cases 1 and 2
+     - ``packing_bulk`` and ``isolation`` print the CAN bus loads they reach
+       but fail on none, and ``packing_bulk`` does not measure the host
+       traffic against line rate.
    * - Use case 6
      - No closed servo loop with the host is simulated.
    * - Figures of the last whole run
