@@ -37,7 +37,7 @@ test (Top-level test plan, Checks that fail a test).
        model. ``top/packing`` runs the same load without host traffic.
      - First container word after its gate opens
      - The bus loads are printed, not checked, and the host traffic is
-       kept at up to 24 frame copies in flight without a check of its rate.
+       kept at about 24 frame copies in flight without a check of its rate.
    * - 2, isolation
      - ``top/isolation`` checks that the five conforming streams drop nothing
        and miss no slot, and it bounds their latency. ``top/latency_bound`` and
