@@ -1,13 +1,13 @@
 Release sign-off
 ================
 
-The first release of Khondalite-GW is signed off against the verification
-demands of its requirements: the acceptance of each use case, the three
-invariants, the five corner cases, the reset rules, the design review, the
-protocol models and the CI and release targets. Each table below names the
-tests, checkers, proofs and runs in this repository that carry one group of
-demands. The figures themselves stand in the README (Measured results), and
-what they leave open stands in its Known issues.
+The first release of Khondalite-GW is the whole block of the Interface
+specification, built from ``rtl/kgw.f`` with every unit wired into
+``kgw_top``. It is signed off against the verification demands of the
+requirements, and each table below names the tests, checkers, proofs and
+runs in this repository that carry one group of them. The figures
+themselves stand in the README (Measured results), and what they leave open
+stands in its Known issues.
 
 Every test and checker named here was opened and its checks were read for
 this record. The proofs were read through their job files and the Formal
