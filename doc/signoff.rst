@@ -225,9 +225,10 @@ Review, models and reference model
      - The Design review document holds 40 cases from four reviews, each
        with its severity, fix and covering test. Every test it names is in
        a test list.
-     - Case 31 has no test that measures its bound. The independence of the
-       reviewers and the review's place before design work cannot be shown
-       from the repository.
+     - Case 31 has no test that measures its bound, and case 16 is covered
+       by the run time of the test command, which misses its half hour. The
+       independence of the reviewers and the review's place before design
+       work cannot be shown from the repository.
    * - Protocol models (``make model``, outside CI)
      - Protocol models: the cell fabric and the FRER recovery pipeline, four
        design configurations and six counterexample configurations. The
