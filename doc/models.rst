@@ -296,6 +296,9 @@ seconds.
      - 506,191
      - 34 s
 
+These times are those of the run made when the models were added. A later
+run of ``frer`` on two shared cores took longer (README, Known issues).
+
 Decisions for the specification
 -------------------------------
 
