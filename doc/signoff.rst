@@ -225,7 +225,8 @@ Review, models and reference model
      - The Design review document holds 40 cases from four reviews, each
        with its severity, fix and covering test. Every test it names is in
        a test list.
-     - Case 31 has no test that measures its bound, and case 16 is covered
+     - Case 31 has no test that measures its bound (README, Known issues),
+       and case 16 is covered
        by the run time of the test command, which misses its half hour. The
        independence of the reviewers and the review's place before design
        work cannot be shown from the repository.
@@ -235,9 +236,8 @@ Review, models and reference model
        counterexamples are the unit tests ``cell_fabric/source_credit`` and
        ``one_packet_per_source``, and ``frer/murphi_cex``, ``pairs`` and
        ``walker_pairs``.
-     - The FRER model ran past five minutes in one run and was not cut down.
-       The version history adds both models after the first RTL of their
-       units, so the repository does not show that they were checked first.
+     - The FRER model's time in a later run, and the models' place after
+       the first RTL of their units (README, Known issues).
    * - One reference model written from the specification, and expected
        values never taken from the design
      - The top-level testbench predicts from its own models of the packer
@@ -349,7 +349,8 @@ Release targets
      - Outside CI, each model within five minutes
      - Ten configurations, each stopped after 300 s
      - Every configuration gave its expected result (Protocol models,
-       Results). A later run of the FRER model took 345 s
+       Results). A later run of the FRER model took longer (README, Known
+       issues)
 
 Exceptions, waivers and exclusions
 ----------------------------------
@@ -415,35 +416,34 @@ repository as it stands.
        and the CAN egress channel proof stops before the refill that ends an
        exchange (Formal proofs, Limits).
    * - Proved properties in the four-state simulator
-     - The cell fabric's properties run only in Verilator, because ``make
-       properties`` leaves out the cell fabric testbench.
+     - Not run for the cell fabric (README, Known issues).
    * - Every emitted Ethernet frame decoded by tshark
-     - Only eight top-level tests capture and decode their frames
-       (``smoke``, ``replication``, ``rx_path``, ``rx_reset``,
-       ``ptp_timestamps``, ``can_egress_order``, ``commit_pause`` and
-       ``can_backlog_reset``).
+     - Only in eight top-level tests (README, Known issues).
    * - Ingress traffic built by scapy
-     - scapy builds the twelve cases of ``dv/tests/cases``, which only
-       ``top/malformed`` and ``tb_models/cases_readback`` read. The
-       testbench builds all other ingress traffic.
+     - Only the twelve cases of ``dv/tests/cases`` (README, Known issues).
    * - Drawn faults across the units
-     - Ethernet ingress and the unpacker have no drawn faults, and the cell
-       fabric, which ``dv/mutants/units.txt`` lists, has no row. Row 22 is
-       proved by SymbiYosys, not eqy or mcy, and row 27 is killed only at
-       some seeds (Drawn RTL faults).
+     - None in Ethernet ingress, the unpacker or the cell fabric, row 22
+       proved by SymbiYosys and row 27 killed only at some seeds (README,
+       Known issues).
    * - Protocol models
-     - The FRER model exceeded five minutes in one run, and the models were
-       added after the first RTL of their units.
+     - The FRER model's time and the models' order against the RTL (README,
+       Known issues).
+   * - Only the hardest units with a testbench of their own
+     - Every unit has one (README, Known issues).
+   * - An access in the first clock after each reset ends
+     - Timed to that clock at the top level only by ``host_reset`` (README,
+       Known issues).
    * - Independent checks
      - The unit testbench models written by the RTL's author are not named.
    * - Design review case 31
-     - No test measures the bound.
+     - No test measures the bound (README, Known issues).
    * - Loads of use cases 1 and 2
      - ``packing_bulk`` and ``isolation`` print the CAN bus loads they reach
        but fail on none, and ``packing_bulk`` does not measure the host
        traffic against line rate.
    * - Use case 6
-     - No closed servo loop with the host is simulated.
+     - No closed servo loop with the host is simulated (README, Known
+       issues).
    * - Figures of the last whole run
      - The test, coverage and formal figures predate the last change to the
        top-level test list.
