@@ -385,7 +385,7 @@ Exceptions, waivers and exclusions
      - Formal proofs, Proofs and Limits, and each task's job file. The three
        winner tree tasks and ``frer.reach`` are only in their job files
    * - Known issues
-     - 31
+     - 39
      - README, Known issues
 
 Not run or not met
