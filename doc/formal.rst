@@ -40,11 +40,16 @@ properties`` leaves one log per test in ``build/properties/`` and ends with a
 line that counts the passed and failed tests. The simulator and its options
 are set in ``tools/``.
 
-In a four-core run of the test command, the 21 proof tasks took 513 s of
-processor time together. The longest tasks (``egress_sched.hold``,
-``egress_sched.express`` and ``can_egress.backlog``) each take two minutes
+``make formal`` runs 24 proof tasks. In a four-core run of the test command,
+before the three winner tree tasks of CAN egress were added, the other 21
+took 513 s of processor time together. The longest tasks
+(``egress_sched.hold``, ``egress_sched.express`` and
+``can_egress.backlog``) each take two minutes
 or more of processor time, and their wall times depend strongly on the load
-of the machine.
+of the machine. Run alone on one shared core, ``make -C formal
+can_egress.tree16`` took 514 s of wall time (228 s of processor time),
+close to the job's time-out of 600 s, and ``make -C formal
+can_egress.tree8`` took 81 s (36 s).
 
 Sizes
 -----
@@ -91,6 +96,9 @@ in place.
        cells on four IDs
      - 32 entries, 256 slots, 256 key entries, 8-bit count, 32-bit times,
        a margin of 256 ns, 11-bit handles, 6 channels
+   * - CAN egress (winner tree)
+     - 8 or 16 leaves, 8-bit times
+     - 256 leaves, 32-bit times
 
 In the buffer manager's copies the cell count width is one bit more than the
 cell count needs (6 bits for 16 cells). Yosys's ``read_slang`` takes a
@@ -136,6 +144,12 @@ Proofs
        comes back to its context
      - Unbounded (k-induction, depth 6)
      - Proved
+   * - ``frer.reach``
+     - A pass of the stream just after the followed number, a discarded
+       duplicate of the followed number, a second pass of it after a
+       timeout
+     - Cover, depth 40
+     - All reached
    * - ``buf_mgr.free_list``
      - The free list never hands out a cell that is out, never pops from an
        empty cache, and holds every cell that is not out exactly once
@@ -219,6 +233,22 @@ Proofs
      - A frame that joined the backlog enters the queue again, a give-back
        with the backlog at its limit, a drop at the limit
      - Cover, depth 32
+     - All reached
+   * - ``can_egress.tree8``
+     - A winner tree of 8 leaves, settled, offers as its root the earliest
+       active leaf (the lowest leaf on a tie) and holds in every node the
+       winner of its two children. A taken root is not offered again until
+       the walk of its leaf ends.
+     - Unbounded (k-induction, depth 12)
+     - Proved
+   * - ``can_egress.tree16``
+     - The same with 16 leaves
+     - Unbounded (k-induction, depth 9)
+     - Proved
+   * - ``can_egress.tree_reach``
+     - A root that ties with another of at least three active leaves, a
+       root after a take, the last leaf as the root
+     - Cover, depth 24
      - All reached
 
 FRER recovery
@@ -472,6 +502,26 @@ which lie beyond it. Each step from step 25 on about doubles the time. At
 depth 27 ``can_egress.backlog`` took 275 s of processor time on a shared
 machine, and ``can_egress.backlog_reach`` 148 s.
 
+Winner tree
+^^^^^^^^^^^
+
+The tasks ``tree8`` and ``tree16`` drive one winner tree
+(``kgw_can_egress_tree``) alone from the harness
+``formal/can_egress/kgw_can_egress_tree_formal.sv``, with 8 and 16 leaves
+and a copy of ``kgw_pkg`` with 8-bit times. The harness applies reset in the
+first clock and at any later clock it chooses. The tree's three RAMs start
+from any contents, because their words are not reset and the job file sets
+no initial value. An update is made only while the tree is ready for one,
+and a root is taken only while it is offered. Every active leaf's value
+lies at or after a free base and less than half the time range past it,
+which the wrap-safe compare needs and the launch times of one channel
+meet.
+
+The harness reads the heap from the RAMs and works out the earliest active
+leaf itself. The checks that each node holds the winner of its children and
+that the harness's record of a taken root agrees with the tree's registers
+are what make the induction hold.
+
 Assertions in simulation
 ------------------------
 
@@ -705,9 +755,9 @@ Limits
   set-and-hold entry that follows a rise, not one that comes with
   ``hold_request`` still low.
 * The CAN egress proofs cover one channel's queue with 2 entries for 20 and
-  18 clocks, and one channel with its backlog, at the sizes above, for 25
-  clocks (24 in its cover task). The intake, the six channels, the 32-entry queue and the eight
-  lists are checked only by the assertions and the unit testbench. In the
+  18 clocks, and one channel with its backlog, at the sizes above, for 27
+  clocks (32 in its cover task). The intake, the six channels, the 32-entry
+  queue and the eight lists are checked only by the assertions and the unit testbench. In the
   channel proof no frame that passed through the backlog is offered within
   the depth, so the order of such a frame against the frames it passed is
   checked only in simulation (``a_key_order_backlog``).
