@@ -382,8 +382,7 @@ Exceptions, waivers and exclusions
    * - Bounded proofs
      - 10, at depths of 12 to 36. The other proof tasks are 6 unbounded
        proofs and 8 cover tasks
-     - Formal proofs, Proofs and Limits, and each task's job file. The three
-       winner tree tasks and ``frer.reach`` are only in their job files
+     - Formal proofs, Proofs and Limits, and each task's job file
    * - Known issues
      - 39
      - README, Known issues
