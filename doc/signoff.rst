@@ -327,7 +327,7 @@ Release targets
      - The full-size design synthesized and timed, failing paths fixed in the
        RTL, every timing exception with a reason
      - Slow corner at 3,000 ps, failing on negative setup slack
-     - Passed, +65.3 ps worst setup slack, which is not a bound (Synthesis,
+     - Passed, +99.4 ps worst setup slack, which is not a bound (Synthesis,
        Known issues)
    * - ``make pnr``
      - Whole, or past 40,000 cells reduced or unit by unit from one config
@@ -337,8 +337,7 @@ Release targets
        its RTL
      - 13 units from ``syn/pnr/config.mk`` and ``syn/pnr/constraints.sdc``,
        with the synthesized and routed netlists each checked for equivalence
-     - 12 of 13 units passed. CAN egress missed WC setup by 17.5 ps, and its
-       routed netlist was not checked for equivalence
+     - All 13 units passed
    * - ``make gate``
      - The synthesized netlist passes one top-level test, and from unknown
        state leaves reset with every control output known
@@ -402,9 +401,6 @@ repository as it stands.
    * - Layout of the block
      - The block is laid out unit by unit, never whole, so the hold budget of
        the ports between units is assumed (Synthesis, Known issues).
-   * - ``make pnr`` for CAN egress
-     - Not passed: WC setup misses by 17.5 ps on 3 endpoints, and the routed
-       netlist's equivalence was not checked.
    * - Equivalence
      - For nine units, an x in the reference may take any value in both
        checks (Synthesis, Layout results).
@@ -437,9 +433,7 @@ repository as it stands.
    * - Design review case 31
      - No test measures the bound (README, Known issues).
    * - Loads of use cases 1 and 2
-     - ``packing_bulk`` and ``isolation`` print the CAN bus loads they reach
-       but fail on none, and ``packing_bulk`` does not measure the host
-       traffic against line rate.
+     - Printed, not checked (README, Known issues).
    * - Use case 6
      - No closed servo loop with the host is simulated (README, Known
        issues).
