@@ -44,9 +44,10 @@ test (Top-level test plan, Checks that fail a test).
        ``packer/intake_allowance`` test the latency bound near the slot.
      - Conforming streams while channel 3 babbles, and CAN-to-container
        latency
-     - The intake allowance is not stressed by commit pauses, buffer stalls
-       or held tail flits (README, Known issues). The babbling channel's load
-       is printed, not checked.
+     - ``top/isolation_intake`` and ``top/isolation_commit_wait``, known
+       failures, show frames that meet a commit pause at the slot edge
+       missing the bound by up to 3 ns (README, Known issues). The babbling
+       channel's load is printed, not checked.
    * - 3, redundant delivery
      - ``frer/acceptance`` seeds 1 and 2 send 20,000 numbers on each of four
        streams with 2 % loss and 1 % duplication per link. They fail on a
@@ -275,10 +276,9 @@ The Result column holds the figures of the last whole run of the test command
      - Self-checking unit and top-level tests, directed and random on fixed
        seeds, with backpressure, errors and reset under traffic, from random
        initial state, with assertions on, measuring the stated targets
-     - 431 tests (90 top-level, 341 unit). A test passes on ``TEST PASSED``
+     - 434 tests (93 top-level, 341 unit). A test passes on ``TEST PASSED``
        with no ``ERROR`` line
-     - 428 passed and 3 known failures. Those three have since been taken
-       off the known failures and were not rerun for this record
+     - 432 passed, and the 2 known failures of the intake allowance
    * - ``make elab``
      - No unintended latch, combinational loop, undriven or multiply driven
        net
@@ -289,28 +289,25 @@ The Result column holds the figures of the last whole run of the test command
        test plan's cover points
      - Per unit and for the block, failing on any unreached cover point that
        is not listed
-     - 98.6 % of lines and 98.5 % of branches, every unit at 92 % or more.
-       One cover point was then listed as unreached. Rerun alone on the same
-       databases after the build disk filled
+     - 99.0 % of lines and 98.8 % of branches, every unit at 92 % or more,
+       every cover point reached
    * - ``make formal``
      - SymbiYosys at small sizes, a bounded proof stating its depth, and each
        property also an assertion run in the four-state simulator
      - 24 tasks, then ``make properties`` on the FRER, buffer manager,
        egress scheduler, CAN egress and packer testbenches
-     - Failed, because ``egress_sched.hold_short`` timed out. It passed alone
-       in 214 s. The README gives no result for ``make properties``
+     - Passed, the 24 tasks and 144 property runs
    * - ``make mutants``
      - 30 one-line faults drawn with ``shuf``, half in control logic, each
        killed by its test or proved equivalent by eqy or mcy, at most two
        waived
      - 34 rows of ``dv/mutants/mutants.tsv`` (16 control, 18 data) in 10
        units, each run against its test on a copy of the RTL
-     - 32 killed, 1 proved equivalent, 1 waived. Rerun alone after the build
-       disk filled
+     - 32 killed, 1 proved equivalent, 1 waived
    * - Whole test command
      - About half an hour
      - ``bash .ci/run``
-     - 64 minutes on eight shared cores
+     - 65 minutes on eight cores
 
 Release targets
 ---------------
@@ -405,11 +402,12 @@ repository as it stands.
      - For nine units, an x in the reference may take any value in both
        checks (Synthesis, Layout results).
    * - Time of the test command
-     - 64 minutes against the half hour aimed at.
-   * - ``make formal`` in the whole run
-     - One task timed out. The hold proofs are bounded short of a whole cycle,
-       and the CAN egress channel proof stops before the refill that ends an
-       exchange (Formal proofs, Limits).
+     - 65 minutes against the half hour aimed at (README, Known issues).
+   * - Proof depth
+     - The hold proofs are bounded short of a whole cycle, and the CAN egress
+       channel proof stops before the refill that ends an exchange (Formal
+       proofs, Limits). Under heavy load a proof can time out (README, Known
+       issues).
    * - Proved properties in the four-state simulator
      - Not run for the cell fabric (README, Known issues).
    * - Every emitted Ethernet frame decoded by tshark
@@ -437,6 +435,3 @@ repository as it stands.
    * - Use case 6
      - No closed servo loop with the host is simulated (README, Known
        issues).
-   * - Figures of the last whole run
-     - The test, coverage and formal figures predate the last change to the
-       top-level test list.
